@@ -1,0 +1,130 @@
+=========================
+Leominster-ROC design
+=========================
+
+1 Units
+=======
+
+The design is split into the units below. Each unit is one module in ``rtl/``, except where a unit is
+split for size, and library wrappers sit in ``rtl/lib/``.
+
+=============== =========== ========= ============================================================
+Unit            Instances   Clock     Function
+=============== =========== ========= ============================================================
+lroc_rst        1           both      reset synchronizers, stretching, cross-domain resets
+lroc_phase      1           both      crossing phase counter locked to a ``clk_bx`` toggle flop
+lroc_cmd        1           clk_per   frame alignment, lock, decode, trigger release
+lroc_cfg        1           clk_per   triplicated registers, register access, pixel access
+lroc_trig       1           clk_per   64 slots, tag bus, request queue, drain sequencing, busy
+lroc_mon        1           clk_per   counters, bunch counter, reference stamp, reload, desync,
+                                      injection, service blocks
+lroc_evb        1           clk_per   header, column merge, row delta, hit cap, trailer, packing
+lroc_stripe     1           clk_per   round-robin distribution of data blocks to the lanes
+lroc_lane       4           clk_per   block FIFO, service share, idle, scrambler, gearbox
+lroc_ccol       N_COL       clk_bx    column base, 384 regions, drain tree, markers, loss sum
+lroc_region     384/column  clk_bx    synchronizers, leading edges, ToT, pixel configuration
+lroc_rbuf       1/region    clk_bx    stamp counter, six entries, expiry, tagging, drops
+lroc_eoc        N_COL       both      hit FIFO and marker queue across the 10:1 boundary
+=============== =========== ========= ============================================================
+
+2 Timing between the domains
+============================
+
+2.1 Phase
+---------
+
+``bx_phase`` counts 0 to 9 in ``clk_per`` and is 0 in the cycle that starts at a ``clk_bx`` edge. It
+is formed by ``lroc_phase`` from a toggle flop in ``clk_bx`` and keeps counting through a matrix
+reset.
+
+2.2 Crossing the boundary
+-------------------------
+
+Every path between the domains starts and ends at a flop and meets one ``clk_per`` period. A
+``clk_per`` flop that feeds ``clk_bx`` logic is updated at the end of phase 8 at the latest
+(``LROC_PHASE_CW``) and holds its value until the ``clk_bx`` edge has captured it. A ``clk_bx`` flop
+is seen by ``clk_per`` logic from phase 0 of the crossing after its edge.
+
+2.3 Control word
+----------------
+
+The periphery writes one control word per crossing. Its fields come from three units: the tag bus and
+tag operation from ``lroc_trig`` (bits 17:0), the stamp reload from ``lroc_mon`` (bits 28:18) and the
+configuration access from ``lroc_cfg`` (bits 54:29). Each unit updates its fields at the end of phase
+8 of crossing ``c`` and holds them for one crossing. The column base registers the word at the edge
+that starts crossing ``c + 1``, and the regions evaluate it during ``c + 1``. The field layout is in
+``lroc_defs.vh``.
+
+A drain operation starts a drain: the column base holds the drain tag and drains until no entry of the
+tag is left. Drop operations act in the one crossing in which the regions evaluate them.
+
+2.4 Fixed delays
+----------------
+
+The following delays are fixed and are what the effective latency of ``L + 4`` rests on.
+
+================================================ ==================================================
+Event                                            Crossing
+================================================ ==================================================
+Discriminator rises                              ``h``
+Region allocates the hit, stamp of ``h + 2``     ``h + 2`` (two synchronizer flops, edge flop)
+Trigger frame bit of crossing ``t``              ``t``
+Trigger released by ``lroc_cmd`` (phase 2 pulse) ``t + 5``
+Tag-bus word written into the control word       ``t + 5``, end of phase 8
+Tag-bus word evaluated by the regions            ``t + 6``
+Expiring stamp in ``t + 6``                      stamp of ``t + 6`` minus ``L + 4`` = stamp of ``h + 2``
+================================================ ==================================================
+
+3 Internal interfaces
+=====================
+
+3.1 Command decoder outputs
+---------------------------
+
+Every output of ``lroc_cmd`` is a one-cycle pulse in phase 2 (``LROC_PHASE_CMD``) of the crossing in
+which the command takes effect. At most one trigger is released per crossing.
+
+3.2 Column and end-of-column FIFO
+---------------------------------
+
+The column writes hit words and end markers into its FIFO with ``valid``/``ready`` in ``clk_bx``. A
+hit word holds region row, region column, hit map, four ToT fields and the window offset. A marker
+holds the tag, the column's hit count for the tag and the count of the tag's entries freed by a drop
+of the tag while it drained. ``done`` is high for one crossing, the crossing after the marker was
+written. ``stall`` is high in every crossing in which a grant was held back by a full FIFO.
+``loss_sum`` is the column's sum of region losses of one crossing, registered every crossing after a
+fixed pipeline delay.
+
+The read side presents a registered head word and marker in ``clk_per`` with ``valid``/``ready``
+(show-ahead). It accepts a pop at least every second ``clk_per`` cycle. Both pointers are reset by
+either reset and the FIFO reads as empty while either reset is asserted.
+
+3.3 Region and column base
+--------------------------
+
+The column base registers the control word and drives the 384 regions. For each region it provides
+the tag bus, the drop operation, the reload, the drain state (active and tag), a one-hot drain grant,
+write enables per pixel with the write data, and a read select. Each region returns a drain request,
+its drain record (hit map, four ToT fields, window offset) of the lowest requesting entry, its loss
+count and drop count of the crossing, and its read data, which is zero unless the region is
+selected. The column base combines requests with a fixed-priority tree (region row, then region
+column), and the records and read data with AND-OR trees.
+
+3.4 Trigger table and event builder
+-----------------------------------
+
+``lroc_trig`` offers the event at the builder's queue pointer when its slot is Reading, as a
+descriptor (event count, bunch count, tag, effective window, header flags) with ``valid``/``ready``.
+The builder answers with ``ev_done`` when the trailer is written into the block stream, and with
+``cap_drop`` when the hit cap is reached. The table answers a matrix reset with ``ev_close`` (close the
+event being built at once) and holds ``ev_mreset`` high for an event that was in the table during a
+matrix reset.
+
+3.5 Configuration and monitoring
+--------------------------------
+
+``lroc_cfg`` owns addresses 0x00 to 0x1F and forwards every other access to ``lroc_mon``, which answers
+a read in the next cycle. A stamp check request from ``lroc_mon`` accepted by ``lroc_cfg`` in crossing
+``a`` is evaluated by the regions in ``a + 1`` and answered in ``a + 2`` with the stamp of ``a + 1``.
+Register blocks pass from ``lroc_cfg`` through ``lroc_mon``, which merges them with monitoring blocks
+into one service stream for lane 0.

@@ -1,0 +1,660 @@
+=====================================
+Leominster-ROC interface specification
+=====================================
+
+1 Design
+========
+
+Leominster-ROC is the digital core of a readout chip for 192 by 256 pixels. Pixels are grouped in
+regions of 2 by 2 that share a buffer of six hit entries. A hit waits in its region for the trigger
+latency. A trigger selects the hits of one to four consecutive crossings, which are tagged with the
+trigger's 6-bit tag, drained column by column, built into an event and sent on one to four serial
+lanes. Events leave in the order in which they were requested.
+
+The matrix runs on the 40 MHz bunch-crossing clock ``clk_bx``. The periphery (command decoder,
+trigger table, event builder, lanes, configuration and monitoring) runs on the 400 MHz clock
+``clk_per``. Every figure in this document that verification needs is given once, here.
+
+2 Ports
+=======
+
+2.1 Parameter
+-------------
+
+The top level ``lroc_top`` has one parameter.
+
+============ ======= ==================================================================
+Parameter    Default Meaning
+============ ======= ==================================================================
+``N_COL``    32      Number of core columns. The chip has 32. The layout build uses 2.
+============ ======= ==================================================================
+
+2.2 Port list
+-------------
+
+All ports are listed in the following table. P stands for ``N_COL * 1536``, the number of pixels.
+
+============ ===== =========== ========== =============================================================
+Port         Dir   Width       Domain     Function
+============ ===== =========== ========== =============================================================
+``clk_per``  in    1           --         Periphery clock, 400 MHz
+``clk_bx``   in    1           --         Crossing clock, 40 MHz, rising edges coincident with ``clk_per``
+``rst_per_n``in    1           async      Periphery reset, active low
+``rst_bx_n`` in    1           async      Matrix reset, active low
+``cmd_i``    in    4           clk_bx     Command bits of one crossing from the clock-recovery circuit
+``disc_i``   in    P           async      Discriminator outputs, one per pixel
+``inj_o``    out   P           clk_per    Injection strobes, one per pixel
+``trim_o``   out   5 P         clk_bx     Threshold trim values, five bits per pixel
+``lane_o``   out   128         clk_bx     Four 32-bit lane words, lane k in bits ``32k+31:32k``
+``busy_o``   out   1           clk_bx     Trigger table busy
+============ ===== =========== ========== =============================================================
+
+``cmd_i`` is driven on the rising ``clk_bx`` edge that starts a crossing and is sampled by the chip
+at the next rising edge. ``lane_o`` and ``busy_o`` change only at the rising ``clk_bx`` edge that
+starts a crossing and hold their value for that crossing. ``trim_o`` changes only at a rising
+``clk_bx`` edge. ``inj_o`` changes at rising ``clk_per`` edges.
+
+2.3 Pixel addressing
+--------------------
+
+A pixel is addressed by its column ``c`` (0 to ``8 N_COL - 1``) and row ``r`` (0 to 191). Its bit in
+``disc_i`` and ``inj_o`` is ``192 c + r``, and its trim is ``trim_o[5(192 c + r) + 4 : 5(192 c + r)]``.
+The matrix addresses derived from it are given below.
+
+================== ======================= =======
+Field              Value                   Width
+================== ======================= =======
+Core column        ``c / 8``               5
+Region row         ``r / 2``               7
+Region column      ``(c mod 8) / 2``       2
+Pixel in region    ``2 (r mod 2) + (c mod 2)`` 2
+================== ======================= =======
+
+The hit map of a region hit has bit ``b`` set for the pixel with pixel-in-region index ``b``.
+
+3 Clocks, crossing phase and resets
+===================================
+
+3.1 Clocks
+----------
+
+``clk_per`` runs at exactly ten times ``clk_bx`` and the two have coincident rising edges. Crossing
+``n`` is the ``clk_bx`` period that starts at rising edge ``n``. Inside a crossing, the ten
+``clk_per`` cycles are phases 0 to 9, and phase 0 starts at the ``clk_bx`` edge. The chip finds the
+phase by itself from ``clk_bx``, so no phase signal is needed at the ports.
+
+3.2 Resets
+----------
+
+Each reset pin is asserted asynchronously and released synchronously. The chip stretches an
+internal reset to at least two crossings, so a pulse of any length on a pin resets the whole of its
+domain and is seen by the other domain. The internal reset of a domain ends at the second rising
+``clk_bx`` edge after the pin is released. Crossing ``E`` below is the first crossing in which
+neither internal reset is asserted.
+
+The effect of each reset alone is listed in the following table.
+
+================ ============================================================================================
+Reset            Effect
+================ ============================================================================================
+``rst_per_n``    The periphery returns to its defaults, global registers and counters included. The command
+                 decoder is unlocked and decodes nothing. The trigger table is emptied and events in flight
+                 are lost without a trailer. ``lane_o`` is all zero and ``busy_o`` is low. The end-of-column
+                 FIFOs are emptied. The regions drop every stored entry and store no hit until the stamp
+                 reload. Pixel configuration is kept.
+``rst_bx_n``     Regions, pixel configuration, column bases and end-of-column FIFOs return to their
+                 defaults. The discriminator inputs are ignored. Events already in the trigger table are
+                 still emitted, in order, with the matrix-reset flag in their trailer and without the hits
+                 that the reset erased. The event being built is closed at once. Every other event whose
+                 drain had started is drained again after the reset and gets no hits from it.
+================ ============================================================================================
+
+After either reset the periphery reloads the region stamps. The reload reaches the regions in crossing
+``E + 1``, and a hit of crossing ``h`` is stored only if ``h >= E``. A trigger whose window starts
+before crossing ``E`` (trigger crossing ``t`` with ``t - L < E``) carries the gap flag in its header.
+The command decoder needs four sync frames to lock after a periphery reset (section 4.2), so the first
+command can take effect in crossing ``E + 21`` at the earliest.
+
+No port accepts a transfer while the logic behind it is in reset. Commands are not decoded, hits are
+not stored and lanes send zero words (periphery reset) or carry no hits of the matrix (matrix reset).
+
+4 Command interface
+===================
+
+4.1 Bit order and frames
+------------------------
+
+``cmd_i`` delivers four bits per crossing, ``cmd_i[3]`` first in time. Commands are 16-bit frames
+that start at any bit position. Frame bit 15 is sent first. The crossing that carries frame bit 15 is
+the frame's first crossing ``F``. A frame spans crossings ``F`` to ``F+3`` when it starts on
+``cmd_i[3]``, and ``F`` to ``F+4`` otherwise.
+
+Every frame has the following layout.
+
+========= =========== ===================================================================
+Bits      Field       Meaning
+========= =========== ===================================================================
+15:12     code        Command code
+11:2      payload     Ten bits, layout by command
+1         parity_high Makes the number of ones in bits 15:8 and bit 1 odd
+0         parity_low  Makes the number of ones in bits 7:2 and bit 0 odd
+========= =========== ===================================================================
+
+A frame with a wrong parity bit or an unknown code is a bad frame. The sync frame is ``0xF69A``.
+Sync frames also fill every frame slot in which the controller has nothing to send.
+
+4.2 Alignment and lock
+----------------------
+
+After reset the decoder is unlocked and searches all 16 bit offsets for the sync frame. It locks at
+the end of the fourth consecutive sync frame found at one offset, 16 bits apart. While locked it
+decodes a frame every 16 bits at that offset and ignores sync frames at other offsets. It unlocks at
+the end of the eighth consecutive bad frame. Any good frame, sync included, ends a run of bad frames.
+While unlocked no command is executed. The dropped-frame counter counts every bad frame while locked,
+every aborted register write, and every loss of lock.
+
+4.3 Commands
+------------
+
+The commands and their payloads are given below. A command takes effect in crossing ``F+5`` of its
+frame (for a register write, of its last data frame).
+
+====== ============= ====================================================== =========================
+Code   Command       Payload bits 11:2                                      Frames
+====== ============= ====================================================== =========================
+0x1    Trigger       pattern (11:8), tag (7:2)                              1
+0x2    Read request  0000 (11:8), tag (7:2)                                 1
+0x3    Clear         0                                                      1
+0x4    BCR           0                                                      1
+0x5    ECR           0                                                      1
+0x6    Register write address (11:4), 00 (3:2)                              3 (then two data frames)
+0x7    Register read address (11:4), 00 (3:2)                               1
+0x9    Injection     0                                                      1
+0xA    Data          data byte (11:4), index (3:2)                          only inside a write
+0xF    Sync          fixed frame 0xF69A                                     1
+====== ============= ====================================================== =========================
+
+Codes 0x0, 0x8 and 0xB to 0xE are unknown. Bits of the payload that are given as zero are ignored.
+A trigger with pattern 0000 is a bad frame.
+
+Trigger
+   Pattern bit 11 requests a trigger for crossing ``F``, bit 10 for ``F+1``, bit 9 for ``F+2`` and
+   bit 8 for ``F+3``. The frame's tag belongs to its first trigger, and each further trigger of the
+   frame carries the next tag. The trigger for crossing ``t`` is released in crossing ``t+5``. A
+   trigger frame is executed whole or not at all, since triggers are released only after the whole
+   frame has passed its checks.
+Read request
+   Queues the event with the given tag, in request mode (section 5.6).
+Clear
+   Section 5.8.
+BCR
+   The bunch count of crossing ``F`` becomes 0 (section 5.3). The region stamps are reloaded.
+ECR
+   The next trigger released after crossing ``F+5`` gets event count 0.
+Register write
+   The first frame carries the address. The next two frame slots must hold data frames, the first
+   with index 0 and the high data byte, the second with index 1 and the low byte. The write takes
+   effect in crossing ``F+5`` of the second data frame.
+Register read
+   The register value in crossing ``F+5`` is sent in a register block (section 7.4).
+Injection
+   Starts the injection sequence (section 8.2).
+Sync
+   No operation.
+
+4.4 Bad frames inside a register write
+--------------------------------------
+
+A register write is aborted, and counted once as a dropped frame, when either data slot holds
+anything but the expected data frame. If that frame is bad it is counted as well. If it is a valid
+command other than data, it is executed as usual. A data frame outside a register write, or with the
+wrong index, is a bad frame.
+
+5 Triggers and events
+=====================
+
+5.1 Latency and window
+----------------------
+
+``L`` is the programmed latency (register ``LATENCY``, 0 to 500). ``W`` is the programmed window
+(register ``WINDOW``, 1 to 4 crossings). A trigger for crossing ``t`` selects the hits whose leading
+edge fell in crossings ``t - L`` to ``t - L + W - 1``. The hit of crossing ``t - L + k`` is tagged with
+window offset ``k``.
+
+A newer trigger ends the window of an older one. If the trigger for crossing ``t'`` follows the
+trigger for ``t`` with ``t' < t + W``, the older trigger selects only crossings ``t - L`` to
+``t' - L - 1``, and its effective window is ``t' - t``. The header reports the effective window. A hit
+takes at most one tag.
+
+The region stamp counters are 9 bits wide. The effective latency used inside the regions is ``L + 4``
+and must stay below 512, which holds for every legal latency.
+
+5.2 Occupancy of the region buffers
+-----------------------------------
+
+The rules below decide region overflow exactly. Crossings refer to hit crossings, as seen at
+``disc_i``.
+
+* A region hit of crossing ``h`` takes the lowest-numbered free entry (entries 0 to 5). With no free
+  entry it is lost and counted as a region loss.
+* An entry that holds a hit of crossing ``h`` that no trigger selects is free for a hit of crossing
+  ``h + L + 3`` or later.
+* An entry that is selected stays occupied until it is drained or dropped. An entry freed by a drain
+  grant or a drop that the regions evaluate in crossing ``x`` is free for a hit of crossing ``x - 1`` or
+  later.
+* The tag-bus word of trigger crossing ``t`` and window offset ``k`` is evaluated by the regions in
+  crossing ``t + 6 + k``. The drain of an event starts in the regions at the earliest in the crossing
+  after its last tag-bus word, and one entry per column is granted in each crossing from then on, in
+  priority order (section 5.9).
+
+5.3 Counters and identifiers
+----------------------------
+
+The bunch counter has 12 bits and counts crossings from 0 to ``ORBIT - 1``, then wraps to 0. A BCR
+sets the count of its frame's first crossing ``F`` to 0. If the count that the chip had for crossing
+``F`` was not 0, the BCR is a bunch error. It is counted and sets the bunch-error flag in the next
+header. The first BCR after a periphery reset or after a write to ``ORBIT`` is not checked. Every BCR
+also reloads the region stamps, which changes nothing while they are in step.
+
+The event counter has 32 bits. Each released trigger takes the current count and advances it by one,
+including a trigger that is lost. An ECR sets the count to 0 for the next released trigger. The header
+carries bits 15:0 of the count and the bunch count of the trigger crossing ``t``.
+
+The tag counter has 6 bits. Each released trigger takes the current tag and advances it by one. The
+trigger's tag from the frame is checked against it. On a mismatch the trigger adopts the frame's tag,
+its event count becomes the current count plus ``d``, where ``d`` is the difference of the frame's tag
+and the expected tag modulo 64, read as a signed number from -32 to 31, and its header carries the
+tag-error flag. The counters continue from the adopted values, so later triggers agree with the
+controller.
+
+5.4 Slot states
+---------------
+
+The trigger table has 64 slots, one per tag. A slot is in one of the states below and also holds a
+queued bit.
+
+========== ===========================================================================================
+State      Meaning
+========== ===========================================================================================
+Free       No event
+Pending    Triggered, window still open
+Tagged     Window complete, not queued
+Requested  Window complete and queued
+Reading    Drain started, event being built or waiting to be built
+Dropping   Timed out, its drop not yet in the matrix
+========== ===========================================================================================
+
+A released trigger finds the slot of its tag. If the slot is Free, the trigger is accepted and the slot
+becomes Pending in the crossing of release. If the slot is not Free, the trigger is lost. A lost
+trigger is counted, sets the lost-trigger flag in the next accepted trigger's header, and still takes
+its tag and event count. The window is complete in the crossing after its last tag-bus word is
+evaluated by the regions, and the slot becomes Tagged, or Requested when it is queued. A Requested slot
+becomes Reading when its drain starts, and Free in the crossing after its trailer is handed to the
+lanes.
+
+5.5 Busy
+--------
+
+``busy_o`` is high in crossing ``n + 1`` when, at the end of crossing ``n``, 63 or more slots are not
+Free, or the slot of the next tag or of the tag after it is not Free. A trigger counts from its
+release crossing ``t + 5``, so ``busy_o`` reflects a trigger for crossing ``t`` from crossing ``t + 6``.
+A slot that becomes Free in crossing ``m`` counts as Free from the end of crossing ``m``.
+
+After ``busy_o`` rises the controller may send one more trigger, and no further trigger until
+``busy_o`` falls. One slot is kept free for that trigger. Because a trigger is seen on ``busy_o`` six
+crossings after its own crossing, a controller that has 62 or more events outstanding (triggered and
+not yet received) keeps its triggers at least seven crossings apart, so that no more than one
+trigger is sent after ``busy_o`` rises. A trigger that finds its slot not Free is lost (section 5.4).
+
+5.6 Readout modes and request queue
+-----------------------------------
+
+In automatic mode (``MODE[0] = 0``) every accepted trigger is queued when it is accepted. In request
+mode (``MODE[0] = 1``) a read request queues the slot of its tag if it is Pending or Tagged and not yet
+queued. A request that finds the slot Free, Requested, Reading or Dropping, or already queued, is
+refused and counted as a request error. A slot queued while Pending becomes Requested in the crossing
+its window completes. The queue holds up to 64 tags in request order, and events are emitted in that
+order.
+
+5.7 Timeout
+-----------
+
+A slot that is Tagged and not queued for ``TIMEOUT`` crossings (counted from the crossing it became
+Tagged) enters Dropping. Its tag is dropped in the matrix and it becomes Free in the crossing after the
+regions evaluate the drop. The timeout is counted. ``TIMEOUT = 0`` disables it. When a read request and
+the timeout meet on one slot in one crossing, the request wins.
+
+5.8 Clear
+---------
+
+A clear takes effect in crossing ``F+5``. It ends every open window at once, so the regions evaluate no
+further tag-bus word of an earlier trigger from crossing ``F+6`` on. It frees every Pending, Tagged and
+Requested slot in that crossing. In crossing ``F+6`` the regions free every tagged entry except those of
+the event being drained. Reading events complete as usual. A Dropping slot completes its drop.
+
+5.9 Drain and build
+-------------------
+
+The matrix drains one event at a time, in queue order. A drain starts when its slot is Requested and
+every column has finished the previous drain. Each column grants one entry per crossing in priority
+order: lowest region row first, then lowest region column, then lowest entry. When a column has no
+entry of the event left, it writes the event's end marker. A masked column stores no hits, drops its
+entries and answers every drain with the end marker alone.
+
+The event builder starts an event when its slot is Reading and it is next in the queue. It writes the
+header, then the hits of columns 0 to ``N_COL - 1`` in column order, then the trailer.
+
+5.10 Hit cap
+------------
+
+An event sends at most ``HIT_CAP`` hits. When the cap is reached, the event's tag is dropped in the
+matrix, so the columns finish at once, and any further hit of the event that reaches the builder is
+discarded. The trailer's hit count is the number of hits sent. If any hit was discarded or dropped,
+the trailer has the truncation flag and the truncated count, so that the hits sent plus the truncated
+count equal the hits that the window selected.
+
+5.11 Injection triggers
+-----------------------
+
+An automatic injection trigger (section 8.2) is released like a command trigger and takes the next tag
+and event count without a tag check. Its header carries the injection flag. The controller must count
+it. When it meets a command trigger in one release crossing, the command trigger is released and the
+injection trigger is lost, counted as a lost trigger and flagged, and takes no tag.
+
+6 Event format
+==============
+
+6.1 Records
+-----------
+
+Events are written as a stream of records packed back to back into the payload of data blocks
+(section 7). Bit 63 of a payload comes first in the stream. Every record begins with a 2-bit type.
+
+============ ======================= ==========================================================
+Type         Record                  Length
+============ ======================= ==========================================================
+11           Header                  44 bits
+10           Hit, absolute address   20 bits, plus 2 for the offset, plus 4 per fired pixel
+01           Hit, row delta          12 bits, plus 2 for the offset, plus 4 per fired pixel
+00 01        Trailer                 35 bits, plus 16 when truncated
+00 00        Padding                 the rest of the block
+============ ======================= ==========================================================
+
+A record starts only where at least four bits remain in the block. Fewer remaining bits are zero and
+are skipped by the reader.
+
+6.2 Header
+----------
+
+The header fields are given below, first field first.
+
+======== ======================================================================
+Bits     Field
+======== ======================================================================
+2        Type 11
+16       Event count, bits 15:0
+12       Bunch count of the trigger crossing
+6        Tag
+2        Effective window minus one
+6        Flags: tag error, bunch error, lost trigger, desync, gap, injection
+======== ======================================================================
+
+The header flags have the following meaning.
+
+============= ==============================================================================
+Flag          Set when
+============= ==============================================================================
+tag error     The frame's tag did not match the tag counter (section 5.3)
+bunch error   A bunch error occurred since the previous header
+lost trigger  A trigger was lost since the previous header
+desync        A region stamp mismatch was found and the stamps have not been in step since
+              for one effective latency (section 8.3)
+gap           The window starts before the stamps were valid (section 3.2), or before the
+              end of one effective latency after a latency write
+injection     The trigger came from the injection sequencer
+============= ==============================================================================
+
+6.3 Hits
+--------
+
+A hit record has the fields below, first field first. The absolute form carries the core column and
+region row. The delta form is used for every hit that follows a hit of the same core column within the
+event, with a region row difference of 0 to 15, and carries that difference instead.
+
+============= ============= =================================================================
+Absolute      Delta         Field
+============= ============= =================================================================
+2 (10)        2 (01)        Type
+5             --            Core column
+7             --            Region row
+--            4             Region row minus that of the previous hit
+2             2             Region column
+4             4             Hit map
+2             2             Window offset, only when the event's effective window is above 1
+4 each        4 each        ToT of each fired pixel, in ascending pixel-in-region order
+============= ============= =================================================================
+
+The ToT code counts the crossings in which the synchronized discriminator was high, 1 to 14. Code 15
+means 15 or more, or that the pixel was still high when its entry expired.
+
+6.4 Trailer
+-----------
+
+The trailer fields are listed below.
+
+======== =====================================================================
+Bits     Field
+======== =====================================================================
+4        Type 0001
+6        Tag
+12       Bunch count, as in the header
+10       Hit count, the number of hit records sent
+3        Flags: truncated, matrix reset, marker error
+16       Truncated count, saturating, only when the truncated flag is set
+======== =====================================================================
+
+The matrix-reset flag is set in every event that was in the trigger table during a matrix reset. The
+marker-error flag is set when a column's end marker carried another tag. The builder then ends that
+column and goes on, so the event still completes.
+
+6.5 Packing
+-----------
+
+The next record always follows the previous one, across block boundaries. When the builder has sent
+a trailer and no further record is ready, the partial block waits for the next event's header for at
+most ``PACK_HOLD`` crossings and is then closed with padding. A one-crossing event at design occupancy
+has a header, a trailer and 3.7 hits of about 26 bits, about 180 bits with the sync headers, under the
+200-bit figure of the requirements.
+
+7 Lanes
+=======
+
+7.1 Blocks
+----------
+
+A block is 66 bits: a 2-bit sync header followed by a 64-bit payload. The sync header is 01 for a
+data block and 10 for a control block. A control block has its type in payload bits 63:56.
+
+============= ======= =================================================================
+Block         Type    Payload
+============= ======= =================================================================
+Data          --      64 bits of the event stream
+Idle          0x1E    Zero in bits 55:0
+Register      0x33    Address in 55:48, data in 47:32, zero in 31:0
+Monitoring    0x4B    Status in 55:40, bunch count in 39:28, counter address in 27:20,
+                      counter value in 19:4, zero in 3:0
+============= ======= =================================================================
+
+7.2 Scrambler and gearbox
+-------------------------
+
+The 64 payload bits of every block pass the self-synchronous scrambler ``x^58 + x^39 + 1`` in stream
+order, bit 63 first. Each scrambled bit is the data bit XOR the scrambled bits 39 and 58 positions
+earlier. The scrambler state is all ones after reset and continues from block to block. Sync headers
+are not scrambled.
+
+Each lane sends its blocks as one continuous bit stream, sync header first, and cuts it into one
+32-bit word per crossing, bit 31 first. A 66-bit block takes 2.0625 crossings, so 16 blocks fill 33
+words. The first word after a periphery reset starts with the sync header of the first block. A block
+leaves in the crossing whose lane word carries its first sync-header bit.
+
+7.3 Striping
+------------
+
+``LANES`` selects one to four active lanes (lanes 0 to ``LANES``). Data blocks are dealt round-robin to
+the active lanes, block ``k`` to lane ``k mod n``, counted from reset or from the last write to
+``LANES``. A receiver merges them in the same order. A lane with nothing to send sends idle blocks.
+Inactive lanes send zero words. ``LANES`` should be written only while no event is in the trigger
+table.
+
+7.4 Service blocks
+------------------
+
+Register and monitoring blocks are sent on lane 0 only. Lane 0 sends a service block only if none of
+its seven previous blocks was a service block, so they take at most one eighth of the lane. A waiting
+service block goes before waiting data blocks when the share allows it. Register blocks wait in a
+queue of four, and a register read that finds the queue full is not answered. A controller that leaves
+at least 17 crossings between register reads never fills it. Monitoring blocks are sent every
+``MON_INTERVAL`` crossings, when no register block waits, and step through the counters 0x20 to 0x2B
+and then ``CNT_LOSS[0]`` to ``CNT_LOSS[N_COL-1]``.
+
+8 Matrix services
+=================
+
+8.1 Region front
+----------------
+
+A leading edge is a rising edge of an unmasked pixel's synchronized discriminator. The leading edges
+of one region in the same crossing form one region hit. A discriminator that rises in crossing ``h``
+is a hit of crossing ``h``. ToT is counted while the synchronized discriminator stays high. A pixel
+that is still high cannot start a new hit.
+
+8.2 Injection
+-------------
+
+An injection command taking effect in crossing ``D`` starts the injection pulse in crossing
+``P = D + 1 + INJ_DELAY.coarse``, at phase ``INJ_DELAY.fine`` of that crossing, for ``INJ_WIDTH``
+``clk_per`` cycles. ``inj_o`` of every pixel with its injection enable set carries the pulse. With
+``INJ_CTRL[0]`` set, an automatic trigger for crossing ``P + L`` follows (section 5.11).
+
+8.3 Stamps and desync
+---------------------
+
+The periphery keeps a reference stamp that advances once per crossing and never jumps. The region
+stamps are reloaded from it on every BCR and after either reset. Every ``DSY_INTERVAL`` crossings the
+periphery reads one region stamp, stepping through all regions, and compares it with the reference. A
+mismatch is counted and sets the desync status. The desync status ends one effective latency after the
+next reload. A reload that changes a region's stamp frees that region's untagged entries and counts them
+as region losses. A write to ``LATENCY`` frees every untagged entry in the matrix the same way, and
+triggers for the next effective latency carry the gap flag.
+
+8.4 Pixel configuration access
+------------------------------
+
+Pixel configuration is reached through ``PIX_ADDR``, ``PIX_DATA`` and ``PIX_CMD``. A write to
+``PIX_CMD`` in crossing ``D`` reaches the regions in crossing ``D + 1``. Read data is in ``PIX_RDATA``
+from crossing ``D + 3`` on. A stamp check of the desync logic waits while a pixel access is in
+progress.
+
+9 Registers
+===========
+
+9.1 Access
+----------
+
+Registers have 8-bit addresses and 16 bits of data. Writes take effect in the crossing given in
+section 4.3. Writes to read-only or unused addresses are ignored, and reads of unused addresses return
+zero. Every bit of the configuration registers 0x01 to 0x12 is stored three times. The majority of the
+three drives the logic and is written back into all three copies every ``clk_per`` cycle, and every
+cycle in which a register needed a correction is counted.
+
+9.2 Register map
+----------------
+
+The registers are listed below. Bits not listed read as zero.
+
+======= ================ ====== ======== ===========================================================
+Address Name             Access Reset    Fields
+======= ================ ====== ======== ===========================================================
+0x00    ID               RO     0x1E01   Chip identification
+0x01    LATENCY          RW     400      8:0 latency ``L`` in crossings, 0 to 500
+0x02    WINDOW           RW     0        1:0 window minus one
+0x03    MODE             RW     0        0 request mode
+0x04    TIMEOUT          RW     4000     15:0 timeout in crossings, 0 disables
+0x05    HIT_CAP          RW     1023     9:0 hits per event
+0x06    PACK_HOLD        RW     20       7:0 hold of a partial block, crossings
+0x07    LANES            RW     0        1:0 active lanes minus one
+0x08    COLMASK_LO       RW     0        15:0 mask of core columns 15 to 0
+0x09    COLMASK_HI       RW     0        15:0 mask of core columns 31 to 16
+0x0A    ORBIT            RW     3564     11:0 orbit length in crossings, 16 or more
+0x0B    INJ_CTRL         RW     0        0 automatic trigger after injection
+0x0C    INJ_DELAY        RW     0        8:0 coarse delay in crossings, 15:12 fine phase 0 to 9
+0x0D    INJ_WIDTH        RW     0        7:0 pulse width in ``clk_per`` cycles
+0x0E    MON_INTERVAL     RW     0        15:0 crossings between monitoring blocks, 0 disables
+0x0F    DSY_INTERVAL     RW     64       15:0 crossings between stamp checks, 0 disables
+0x10    PIX_ADDR         RW     0        15:11 core column, 10:4 region row, 3:2 region column,
+                                         1:0 pixel in region
+0x11    PIX_DATA         RW     0        6:2 trim, 1 injection enable, 0 mask
+0x12    PIX_CMD          RW     0        2:0 access: 1 write pixel, 2 write core column,
+                                         3 write matrix, 4 read pixel, 5 read region stamp
+0x13    PIX_RDATA        RO     0        Result of the last read access
+0x20    CNT_FRAMES       RO     0        Dropped frames
+0x21    CNT_LOST         RO     0        Lost triggers
+0x22    CNT_TAGERR       RO     0        Tag errors
+0x23    CNT_BCERR        RO     0        Bunch errors
+0x24    CNT_DESYNC       RO     0        Stamp mismatches
+0x25    CNT_BUSY         RO     0        Crossings with ``busy_o`` high
+0x26    CNT_CORRECT      RO     0        Register corrections
+0x27    CNT_REQERR       RO     0        Refused read requests
+0x28    CNT_TIMEOUT      RO     0        Timed-out events
+0x29    CNT_STALL        RO     0        Crossings in which a column drain stalled on a full FIFO
+0x2A    CNT_MARKERR      RO     0        End markers with a wrong tag
+0x2B    CNT_TRUNC        RO     0        Truncated events
+0x30    STATUS           RO     --       0 locked, 1 busy, 2 desync, 3 stamps valid, 4 bunch checked
+0x31    EVCNT_LO         RO     0        Next event count, bits 15:0
+0x32    EVCNT_HI         RO     0        Next event count, bits 31:16
+0x33    BCNT             RO     --       Bunch count of the crossing of the read
+0x34    NEXT_TAG         RO     0        5:0 next tag
+0x3F    CNT_CLEAR        WO     --       Writing bit 0 set clears every counter
+0x40+c  CNT_LOSS[c]      RO     0        Region losses in core column ``c``
+======= ================ ====== ======== ===========================================================
+
+Pixel configuration resets to mask 0, injection enable 0 and trim 16 on a matrix reset. A region
+stamp read returns the stamp in bits 8:0, and a pixel read returns the configuration in bits 6:0.
+
+9.3 Counters
+------------
+
+Every counter is 16 bits wide, saturates at 0xFFFF, and is cleared by a periphery reset and by a
+write to ``CNT_CLEAR``.
+
+10 Outcomes of meeting operations
+=================================
+
+The outcome of every pair of operations that can meet on one slot, entry, queue or crossing is given
+in the following table.
+
+======================================================== ========================================================
+Operations                                               Outcome
+======================================================== ========================================================
+Trigger and expiry of the same entry                     The entry is tagged, whatever the other entries hold
+Two triggers inside one window                           The newer one takes over the tag bus (section 5.1)
+Read request and timeout on one slot                     The request wins and the slot is queued
+Read request during Dropping                             Refused and counted
+Read request for a Pending slot                          Queued, Requested when the window completes
+Clear during an open window                              The window ends, the slot is freed, its entries are
+                                                         dropped in the next crossing
+Clear during a drain                                     The draining event completes with all its hits
+Clear and a drain start in one crossing                  The clear wins and the drain does not start
+Drop and drain grant on one entry                        The entry is written to the FIFO and counted as a hit
+Drop and tagging of one entry in one crossing            The entry is freed
+Expiry and a ToT write of one entry                      The write is cancelled and the pixel reports code 15
+BCR with triggers in flight                              Triggers already released keep their bunch count
+ECR with triggers in flight                              Triggers already released keep their event count
+Injection trigger and command trigger in one crossing    Section 5.11
+Lock lost in the middle of a trigger frame               The frame is bad and none of its triggers is released
+Register write to a setting in use                       Takes effect for events triggered after it, except
+                                                         ``LATENCY`` (section 8.3) and ``LANES`` (section 7.3)
+Register access and stamp check on the column path       The register access goes first
+Seventh hit in a full region                             Lost and counted as a region loss
+======================================================== ========================================================

@@ -1,0 +1,298 @@
+// =============================================================================
+// lroc_defs.vh : shared widths, fields, codes and control word
+// =============================================================================
+`ifndef LROC_DEFS_VH
+`define LROC_DEFS_VH
+
+// -----------------------------------------------------------------------------
+// Matrix geometry
+// -----------------------------------------------------------------------------
+`define LROC_NCOL_CHIP        32
+`define LROC_CCOL_W           5
+`define LROC_RROWS            96
+`define LROC_RROW_W           7
+`define LROC_RCOLS            4
+`define LROC_RCOL_W           2
+`define LROC_REGIONS          384
+`define LROC_REGION_W         9
+`define LROC_PIX_PER_REGION   4
+`define LROC_PIX_W            2
+`define LROC_PIX_PER_COL      1536
+`define LROC_PIXCOLS_PER_CCOL 8
+`define LROC_PIXROWS          192
+
+// -----------------------------------------------------------------------------
+// Region buffer
+// -----------------------------------------------------------------------------
+`define LROC_ENTRIES          6
+`define LROC_ENTRY_W          3
+`define LROC_STAMP_W          9
+`define LROC_TAG_W            6
+`define LROC_TAGS             64
+`define LROC_OFFSET_W         2
+`define LROC_MAP_W            4
+`define LROC_TOT_W            4
+`define LROC_TOT_OVF          4'd15
+`define LROC_TRIM_W           5
+`define LROC_TRIM_RESET       5'd16
+`define LROC_LOSS_W           3
+`define LROC_COL_LOSS_W       12
+`define LROC_HITCNT_W         12
+
+// entry states
+`define LROC_ENTRY_FREE       2'd0
+`define LROC_ENTRY_HIT        2'd1
+`define LROC_ENTRY_TAGGED     2'd2
+
+// pixel configuration word
+`define LROC_PIXCFG_W         7
+`define LROC_PIXCFG_MASK      0
+`define LROC_PIXCFG_INJ       1
+`define LROC_PIXCFG_TRIM      6:2
+
+// -----------------------------------------------------------------------------
+// Timing to the crossing
+// -----------------------------------------------------------------------------
+// A hit of crossing h is allocated by its region in crossing h + HIT_DELAY.
+// The tag-bus word of trigger crossing t is evaluated by the regions in
+// crossing t + TRIG_DELAY.  Effective latency = programmed latency + LAT_OFFSET.
+`define LROC_HIT_DELAY        2
+`define LROC_TRIG_DELAY       6
+`define LROC_LAT_OFFSET       4
+`define LROC_LATENCY_MAX      500
+`define LROC_CMD_DELAY        5
+
+// clk_per phases inside a crossing (phase 0 starts at the clk_bx edge)
+`define LROC_PHASES           10
+`define LROC_PHASE_W          4
+`define LROC_PHASE_CMD        4'd2
+`define LROC_PHASE_CW         4'd8
+`define LROC_PHASE_LAST       4'd9
+
+// -----------------------------------------------------------------------------
+// Matrix control word (periphery to column base, one per crossing)
+// -----------------------------------------------------------------------------
+`define LROC_CW_W             55
+`define LROC_CW_TB_VALID      0
+`define LROC_CW_TB_TAG        6:1
+`define LROC_CW_TB_OFFSET     8:7
+`define LROC_CW_OP            11:9
+`define LROC_CW_OP_TAG        17:12
+`define LROC_CW_RELOAD        18
+`define LROC_CW_RELOAD_STAMP  27:19
+`define LROC_CW_RELOAD_FLUSH  28
+`define LROC_CW_CFG_OP        31:29
+`define LROC_CW_CFG_CCOL      36:32
+`define LROC_CW_CFG_RROW      43:37
+`define LROC_CW_CFG_RCOL      45:44
+`define LROC_CW_CFG_PIX       47:46
+`define LROC_CW_CFG_DATA      54:48
+
+// tag operations
+`define LROC_OP_NONE          3'd0
+`define LROC_OP_DRAIN         3'd1
+`define LROC_OP_DROP_ONE      3'd2
+`define LROC_OP_DROP_ALL_BUT  3'd3
+`define LROC_OP_DROP_ALL      3'd4
+
+// configuration accesses
+`define LROC_CFG_NONE         3'd0
+`define LROC_CFG_WR_PIXEL     3'd1
+`define LROC_CFG_WR_CCOL      3'd2
+`define LROC_CFG_WR_MATRIX    3'd3
+`define LROC_CFG_RD_PIXEL     3'd4
+`define LROC_CFG_RD_STAMP     3'd5
+
+// column read-back word
+`define LROC_RDATA_W          9
+
+// -----------------------------------------------------------------------------
+// End-of-column words
+// -----------------------------------------------------------------------------
+`define LROC_HIT_WORD_W       32
+`define LROC_HW_RROW          31:25
+`define LROC_HW_RCOL          24:23
+`define LROC_HW_MAP           22:19
+`define LROC_HW_TOT3          18:15
+`define LROC_HW_TOT2          14:11
+`define LROC_HW_TOT1          10:7
+`define LROC_HW_TOT0          6:3
+`define LROC_HW_OFFSET        2:1
+
+`define LROC_MARKER_W         32
+`define LROC_MK_TAG           31:26
+`define LROC_MK_HITS          25:14
+`define LROC_MK_DROPPED       13:2
+
+`define LROC_EOC_HIT_DEPTH    128
+`define LROC_EOC_HIT_AW       7
+`define LROC_EOC_MK_DEPTH     64
+`define LROC_EOC_MK_AW        6
+
+// -----------------------------------------------------------------------------
+// Command frames
+// -----------------------------------------------------------------------------
+`define LROC_FRAME_W          16
+`define LROC_FR_CODE          15:12
+`define LROC_FR_PAYLOAD       11:2
+`define LROC_FR_PARITY        1:0
+`define LROC_FR_PATTERN       11:8
+`define LROC_FR_TAG           7:2
+`define LROC_FR_ADDR          11:4
+`define LROC_FR_DATA          11:4
+`define LROC_FR_INDEX         3:2
+`define LROC_SYNC_FRAME       16'hF69A
+`define LROC_LOCK_SYNCS       4
+`define LROC_UNLOCK_BAD       8
+
+`define LROC_CODE_TRIGGER     4'h1
+`define LROC_CODE_READ_REQ    4'h2
+`define LROC_CODE_CLEAR       4'h3
+`define LROC_CODE_BCR         4'h4
+`define LROC_CODE_ECR         4'h5
+`define LROC_CODE_REG_WRITE   4'h6
+`define LROC_CODE_REG_READ    4'h7
+`define LROC_CODE_INJECT      4'h9
+`define LROC_CODE_DATA        4'hA
+`define LROC_CODE_SYNC        4'hF
+
+// -----------------------------------------------------------------------------
+// Trigger table
+// -----------------------------------------------------------------------------
+`define LROC_SLOT_W           3
+`define LROC_SLOT_FREE        3'd0
+`define LROC_SLOT_PENDING     3'd1
+`define LROC_SLOT_TAGGED      3'd2
+`define LROC_SLOT_REQUESTED   3'd3
+`define LROC_SLOT_READING     3'd4
+`define LROC_SLOT_DROPPING    3'd5
+`define LROC_BUSY_SLOTS       63
+`define LROC_EVCNT_W          32
+`define LROC_BCNT_W           12
+
+// header flags
+`define LROC_HFLAG_W          6
+`define LROC_HFLAG_TAG_ERR    5
+`define LROC_HFLAG_BC_ERR     4
+`define LROC_HFLAG_LOST       3
+`define LROC_HFLAG_DESYNC     2
+`define LROC_HFLAG_GAP        1
+`define LROC_HFLAG_INJ        0
+
+// trailer flags
+`define LROC_TFLAG_W          3
+`define LROC_TFLAG_TRUNC      2
+`define LROC_TFLAG_MRESET     1
+`define LROC_TFLAG_MERR       0
+
+// event descriptor, trigger table to event builder
+`define LROC_EVD_W            58
+`define LROC_EVD_EVCNT        57:26
+`define LROC_EVD_BCNT         25:14
+`define LROC_EVD_TAG          13:8
+`define LROC_EVD_WINDOW       7:6
+`define LROC_EVD_HFLAGS       5:0
+
+// -----------------------------------------------------------------------------
+// Event records (bit stream, most significant bit first)
+// -----------------------------------------------------------------------------
+`define LROC_REC_HEADER       2'b11
+`define LROC_REC_HIT_ABS      2'b10
+`define LROC_REC_HIT_DELTA    2'b01
+`define LROC_REC_ESCAPE       2'b00
+`define LROC_ESC_PAD          2'b00
+`define LROC_ESC_TRAILER      2'b01
+`define LROC_HEADER_BITS      44
+`define LROC_TRAILER_BITS     35
+`define LROC_TRUNC_CNT_W      16
+`define LROC_HEADER_EVCNT_W   16
+`define LROC_DELTA_W          4
+`define LROC_DELTA_MAX        15
+`define LROC_HITCAP_W         10
+`define LROC_EVHITS_W         10
+`define LROC_REC_MIN_ROOM     4
+
+// -----------------------------------------------------------------------------
+// Lanes and blocks
+// -----------------------------------------------------------------------------
+`define LROC_LANES            4
+`define LROC_LANE_W           32
+`define LROC_BLOCK_W          64
+`define LROC_SYNC_DATA        2'b01
+`define LROC_SYNC_CTRL        2'b10
+`define LROC_BT_IDLE          8'h1E
+`define LROC_BT_REGISTER      8'h33
+`define LROC_BT_MONITOR       8'h4B
+`define LROC_SCR_W            58
+`define LROC_SCR_TAP_A        38
+`define LROC_SCR_TAP_B        57
+`define LROC_SCR_SEED         58'h3FF_FFFF_FFFF_FFFF
+`define LROC_SVC_WINDOW       8
+
+// -----------------------------------------------------------------------------
+// Register map
+// -----------------------------------------------------------------------------
+`define LROC_RADDR_W          8
+`define LROC_RDATA16_W        16
+`define LROC_CHIP_ID          16'h1E01
+
+`define LROC_REG_ID           8'h00
+`define LROC_REG_LATENCY      8'h01
+`define LROC_REG_WINDOW       8'h02
+`define LROC_REG_MODE         8'h03
+`define LROC_REG_TIMEOUT      8'h04
+`define LROC_REG_HIT_CAP      8'h05
+`define LROC_REG_PACK_HOLD    8'h06
+`define LROC_REG_LANES        8'h07
+`define LROC_REG_COLMASK_LO   8'h08
+`define LROC_REG_COLMASK_HI   8'h09
+`define LROC_REG_ORBIT        8'h0A
+`define LROC_REG_INJ_CTRL     8'h0B
+`define LROC_REG_INJ_DELAY    8'h0C
+`define LROC_REG_INJ_WIDTH    8'h0D
+`define LROC_REG_MON_INTERVAL 8'h0E
+`define LROC_REG_DSY_INTERVAL 8'h0F
+`define LROC_REG_PIX_ADDR     8'h10
+`define LROC_REG_PIX_DATA     8'h11
+`define LROC_REG_PIX_CMD      8'h12
+`define LROC_REG_PIX_RDATA    8'h13
+`define LROC_REG_CFG_LAST     8'h1F
+
+`define LROC_REG_CNT_FRAMES   8'h20
+`define LROC_REG_CNT_LOST     8'h21
+`define LROC_REG_CNT_TAGERR   8'h22
+`define LROC_REG_CNT_BCERR    8'h23
+`define LROC_REG_CNT_DESYNC   8'h24
+`define LROC_REG_CNT_BUSY     8'h25
+`define LROC_REG_CNT_CORRECT  8'h26
+`define LROC_REG_CNT_REQERR   8'h27
+`define LROC_REG_CNT_TIMEOUT  8'h28
+`define LROC_REG_CNT_STALL    8'h29
+`define LROC_REG_CNT_MARKERR  8'h2A
+`define LROC_REG_CNT_TRUNC    8'h2B
+`define LROC_REG_STATUS       8'h30
+`define LROC_REG_EVCNT_LO     8'h31
+`define LROC_REG_EVCNT_HI     8'h32
+`define LROC_REG_BCNT         8'h33
+`define LROC_REG_NEXT_TAG     8'h34
+`define LROC_REG_CNT_CLEAR    8'h3F
+`define LROC_REG_CNT_LOSS0    8'h40
+
+// reset values
+`define LROC_LATENCY_RESET    9'd400
+`define LROC_TIMEOUT_RESET    16'd4000
+`define LROC_HIT_CAP_RESET    10'd1023
+`define LROC_PACK_HOLD_RESET  8'd20
+`define LROC_ORBIT_RESET      12'd3564
+`define LROC_DSY_RESET        16'd64
+
+// status register bits
+`define LROC_ST_LOCKED        0
+`define LROC_ST_BUSY          1
+`define LROC_ST_DESYNC        2
+`define LROC_ST_STAMP_VALID   3
+`define LROC_ST_BC_SYNCED     4
+
+`define LROC_CNT_W            16
+
+`endif
