@@ -1,6 +1,6 @@
-=====================================
+======================================
 Leominster-ROC interface specification
-=====================================
+======================================
 
 1 Design
 ========
@@ -34,20 +34,20 @@ Parameter    Default Meaning
 
 All ports are listed in the following table. P stands for ``N_COL * 1536``, the number of pixels.
 
-============ ===== =========== ========== =============================================================
-Port         Dir   Width       Domain     Function
-============ ===== =========== ========== =============================================================
-``clk_per``  in    1           --         Periphery clock, 400 MHz
-``clk_bx``   in    1           --         Crossing clock, 40 MHz, rising edges coincident with ``clk_per``
-``rst_per_n``in    1           async      Periphery reset, active low
-``rst_bx_n`` in    1           async      Matrix reset, active low
-``cmd_i``    in    4           clk_bx     Command bits of one crossing from the clock-recovery circuit
-``disc_i``   in    P           async      Discriminator outputs, one per pixel
-``inj_o``    out   P           clk_per    Injection strobes, one per pixel
-``trim_o``   out   5 P         clk_bx     Threshold trim values, five bits per pixel
-``lane_o``   out   128         clk_bx     Four 32-bit lane words, lane k in bits ``32k+31:32k``
-``busy_o``   out   1           clk_bx     Trigger table busy
-============ ===== =========== ========== =============================================================
+============== ===== =========== ========== =============================================================
+Port           Dir   Width       Domain     Function
+============== ===== =========== ========== =============================================================
+``clk_per``    in    1           --         Periphery clock, 400 MHz
+``clk_bx``     in    1           --         Crossing clock, 40 MHz, rising edges coincident with ``clk_per``
+``rst_per_n``  in    1           async      Periphery reset, active low
+``rst_bx_n``   in    1           async      Matrix reset, active low
+``cmd_i``      in    4           clk_bx     Command bits of one crossing from the clock-recovery circuit
+``disc_i``     in    P           async      Discriminator outputs, one per pixel
+``inj_o``      out   P           clk_per    Injection strobes, one per pixel
+``trim_o``     out   5 P         clk_bx     Threshold trim values, five bits per pixel
+``lane_o``     out   128         clk_bx     Four 32-bit lane words, lane k in bits ``32k+31:32k``
+``busy_o``     out   1           clk_bx     Trigger table busy
+============== ===== =========== ========== =============================================================
 
 ``cmd_i`` is driven on the rising ``clk_bx`` edge that starts a crossing and is sampled by the chip
 at the next rising edge. ``lane_o`` and ``busy_o`` change only at the rising ``clk_bx`` edge that
@@ -61,14 +61,14 @@ A pixel is addressed by its column ``c`` (0 to ``8 N_COL - 1``) and row ``r`` (0
 ``disc_i`` and ``inj_o`` is ``192 c + r``, and its trim is ``trim_o[5(192 c + r) + 4 : 5(192 c + r)]``.
 The matrix addresses derived from it are given below.
 
-================== ======================= =======
-Field              Value                   Width
-================== ======================= =======
-Core column        ``c / 8``               5
-Region row         ``r / 2``               7
-Region column      ``(c mod 8) / 2``       2
-Pixel in region    ``2 (r mod 2) + (c mod 2)`` 2
-================== ======================= =======
+================== =============================== =======
+Field              Value                           Width
+================== =============================== =======
+Core column        ``c / 8``                       5
+Region row         ``r / 2``                       7
+Region column      ``(c mod 8) / 2``               2
+Pixel in region    ``2 (r mod 2) + (c mod 2)``     2
+================== =============================== =======
 
 The hit map of a region hit has bit ``b`` set for the pixel with pixel-in-region index ``b``.
 
@@ -159,20 +159,20 @@ every aborted register write, and every loss of lock.
 The commands and their payloads are given below. A command takes effect in crossing ``F+5`` of its
 frame (for a register write, of its last data frame).
 
-====== ============= ====================================================== =========================
-Code   Command       Payload bits 11:2                                      Frames
-====== ============= ====================================================== =========================
-0x1    Trigger       pattern (11:8), tag (7:2)                              1
-0x2    Read request  0000 (11:8), tag (7:2)                                 1
-0x3    Clear         0                                                      1
-0x4    BCR           0                                                      1
-0x5    ECR           0                                                      1
-0x6    Register write address (11:4), 00 (3:2)                              3 (then two data frames)
-0x7    Register read address (11:4), 00 (3:2)                               1
-0x9    Injection     0                                                      1
-0xA    Data          data byte (11:4), index (3:2)                          only inside a write
-0xF    Sync          fixed frame 0xF69A                                     1
-====== ============= ====================================================== =========================
+====== ============== ====================================================== =========================
+Code   Command        Payload bits 11:2                                      Frames
+====== ============== ====================================================== =========================
+0x1    Trigger        pattern (11:8), tag (7:2)                              1
+0x2    Read request   0000 (11:8), tag (7:2)                                 1
+0x3    Clear          0                                                      1
+0x4    BCR            0                                                      1
+0x5    ECR            0                                                      1
+0x6    Register write address (11:4), 00 (3:2)                               3 (then two data frames)
+0x7    Register read  address (11:4), 00 (3:2)                               1
+0x9    Injection      0                                                      1
+0xA    Data           data byte (11:4), index (3:2)                          only inside a write
+0xF    Sync           fixed frame 0xF69A                                     1
+====== ============== ====================================================== =========================
 
 Codes 0x0, 0x8 and 0xB to 0xE are unknown. Bits of the payload that are given as zero are ignored.
 A trigger with pattern 0000 is a bad frame.

@@ -1,0 +1,78 @@
+/* =============================================================================
+ * lroc_regs.h : Leominster-ROC register map for control software
+ * ============================================================================= */
+#ifndef LROC_REGS_H
+#define LROC_REGS_H
+
+/* ---- Configuration registers (triplicated) ------------------------------ */
+#define LROC_REG_ID             0x00u
+#define LROC_REG_LATENCY        0x01u
+#define LROC_REG_WINDOW         0x02u
+#define LROC_REG_MODE           0x03u
+#define LROC_REG_TIMEOUT        0x04u
+#define LROC_REG_HIT_CAP        0x05u
+#define LROC_REG_PACK_HOLD      0x06u
+#define LROC_REG_LANES          0x07u
+#define LROC_REG_COLMASK_LO     0x08u
+#define LROC_REG_COLMASK_HI     0x09u
+#define LROC_REG_ORBIT          0x0Au
+#define LROC_REG_INJ_CTRL       0x0Bu
+#define LROC_REG_INJ_DELAY      0x0Cu
+#define LROC_REG_INJ_WIDTH      0x0Du
+#define LROC_REG_MON_INTERVAL   0x0Eu
+#define LROC_REG_DSY_INTERVAL   0x0Fu
+#define LROC_REG_PIX_ADDR       0x10u
+#define LROC_REG_PIX_DATA       0x11u
+#define LROC_REG_PIX_CMD        0x12u
+#define LROC_REG_PIX_RDATA      0x13u
+
+/* ---- Counters and status ------------------------------------------------ */
+#define LROC_REG_CNT_FRAMES     0x20u
+#define LROC_REG_CNT_LOST       0x21u
+#define LROC_REG_CNT_TAGERR     0x22u
+#define LROC_REG_CNT_BCERR      0x23u
+#define LROC_REG_CNT_DESYNC     0x24u
+#define LROC_REG_CNT_BUSY       0x25u
+#define LROC_REG_CNT_CORRECT    0x26u
+#define LROC_REG_CNT_REQERR     0x27u
+#define LROC_REG_CNT_TIMEOUT    0x28u
+#define LROC_REG_CNT_STALL      0x29u
+#define LROC_REG_CNT_MARKERR    0x2Au
+#define LROC_REG_CNT_TRUNC      0x2Bu
+#define LROC_REG_STATUS         0x30u
+#define LROC_REG_EVCNT_LO       0x31u
+#define LROC_REG_EVCNT_HI       0x32u
+#define LROC_REG_BCNT           0x33u
+#define LROC_REG_NEXT_TAG       0x34u
+#define LROC_REG_CNT_CLEAR      0x3Fu
+#define LROC_REG_CNT_LOSS(col)  (0x40u + (unsigned)(col))
+
+/* ---- Field values ------------------------------------------------------- */
+#define LROC_CHIP_ID            0x1E01u
+#define LROC_LATENCY_MAX        500u
+#define LROC_MODE_REQUEST       0x0001u
+#define LROC_INJ_CTRL_AUTO      0x0001u
+#define LROC_INJ_DELAY(coarse, fine) \
+  ((((unsigned)(fine) & 0xFu) << 12) | ((unsigned)(coarse) & 0x1FFu))
+
+#define LROC_PIX_ADDR(ccol, rrow, rcol, pix) \
+  ((((unsigned)(ccol) & 0x1Fu) << 11) | (((unsigned)(rrow) & 0x7Fu) << 4) | \
+   (((unsigned)(rcol) & 0x3u) << 2) | ((unsigned)(pix) & 0x3u))
+#define LROC_PIX_DATA(trim, inj, mask) \
+  ((((unsigned)(trim) & 0x1Fu) << 2) | (((unsigned)(inj) & 1u) << 1) | ((unsigned)(mask) & 1u))
+
+#define LROC_PIX_CMD_WR_PIXEL   1u
+#define LROC_PIX_CMD_WR_CCOL    2u
+#define LROC_PIX_CMD_WR_MATRIX  3u
+#define LROC_PIX_CMD_RD_PIXEL   4u
+#define LROC_PIX_CMD_RD_STAMP   5u
+
+#define LROC_STATUS_LOCKED      0x0001u
+#define LROC_STATUS_BUSY        0x0002u
+#define LROC_STATUS_DESYNC      0x0004u
+#define LROC_STATUS_STAMP_VALID 0x0008u
+#define LROC_STATUS_BC_CHECKED  0x0010u
+
+#define LROC_CNT_CLEAR_ALL      0x0001u
+
+#endif /* LROC_REGS_H */
