@@ -1,0 +1,152 @@
+// =============================================================================
+// lroc_cfg_chk.sv : column path and register block checks for lroc_cfg
+// =============================================================================
+`include "lroc_defs.vh"
+
+module lroc_cfg_chk (
+    input wire                     clk_per,
+    input wire                     rst_per,
+    input wire [`LROC_PHASE_W-1:0] bx_phase,
+    input wire [`LROC_STAMP_W-1:0] cfg_latency,
+    input wire [`LROC_STAMP_W-1:0] cfg_latency_eff,
+    input wire                     correction,
+    input wire [             17:0] corrected,
+    input wire                     m_mon_wr_valid,
+    input wire                     m_mon_rd_valid,
+    input wire [`LROC_RADDR_W-1:0] m_mon_addr,
+    input wire [             25:0] cw_cfg,
+    input wire                     pix_go,
+    input wire                     s_stamp_req_ready,
+    input wire                     m_stamp_rsp_valid,
+    input wire                     m_rb_valid,
+    input wire [`LROC_RDATA_W-1:0] pix_rdata
+);
+
+  localparam [`LROC_PHASE_W-1:0] PHASE_RB = `LROC_PHASE_CMD + 4'd2;
+  localparam [`LROC_PHASE_W-1:0] PHASE_RSP = 4'd1;
+  localparam [`LROC_STAMP_W-1:0] LAT_OFFSET = `LROC_LAT_OFFSET;
+
+  wire [2:0] cw_op;
+
+  assign cw_op = cw_cfg[2:0];
+
+  // ---------------------------------------------------------------------------
+  // History
+  // ---------------------------------------------------------------------------
+  reg                     run_reg;
+  reg [`LROC_PHASE_W-1:0] phase_reg;
+  reg [             25:0] cw_cfg_reg;
+  reg                     corrected_reg;
+  reg                     rb_reg;
+  reg                     rsp_reg;
+  reg [`LROC_RDATA_W-1:0] pix_rdata_reg;
+
+  always @(posedge clk_per) begin
+    if (rst_per) begin
+      run_reg       <= 1'b0;
+      phase_reg     <= {`LROC_PHASE_W{1'b0}};
+      cw_cfg_reg    <= 26'd0;
+      corrected_reg <= 1'b0;
+      rb_reg        <= 1'b0;
+      rsp_reg       <= 1'b0;
+      pix_rdata_reg <= {`LROC_RDATA_W{1'b0}};
+    end else begin
+      run_reg       <= 1'b1;
+      phase_reg     <= bx_phase;
+      cw_cfg_reg    <= cw_cfg;
+      corrected_reg <= |corrected;
+      rb_reg        <= m_rb_valid;
+      rsp_reg       <= m_stamp_rsp_valid;
+      pix_rdata_reg <= pix_rdata;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Properties
+  // ---------------------------------------------------------------------------
+`ifdef FORMAL
+  always @(posedge clk_per) begin
+    if (!rst_per) begin
+      assert (!m_rb_valid || (bx_phase == PHASE_RB));
+      assert (!(m_rb_valid && rb_reg));
+      assert (!m_stamp_rsp_valid || (bx_phase == PHASE_RSP));
+      assert (!(m_stamp_rsp_valid && rsp_reg));
+      assert (!s_stamp_req_ready || ((bx_phase == `LROC_PHASE_CW) && !pix_go));
+      assert (!run_reg || (cw_cfg == cw_cfg_reg) || (phase_reg == `LROC_PHASE_CW));
+      assert (cw_op <= `LROC_CFG_RD_STAMP);
+      assert (!(m_mon_wr_valid || m_mon_rd_valid) || (m_mon_addr > `LROC_REG_CFG_LAST));
+      assert (cfg_latency_eff == cfg_latency + LAT_OFFSET);
+      assert (!run_reg || (correction == corrected_reg));
+      assert (!run_reg || (pix_rdata == pix_rdata_reg) || (phase_reg == 4'd0));
+    end
+  end
+`else
+  a_rb_phase :
+  assert property (@(posedge clk_per) disable iff (rst_per) m_rb_valid |-> (bx_phase == PHASE_RB))
+  else $error("register block request outside its phase");
+
+  a_rb_width :
+  assert property (@(posedge clk_per) disable iff (rst_per) !(m_rb_valid && rb_reg))
+  else $error("register block request longer than one cycle");
+
+  a_rsp_phase :
+  assert property (@(posedge clk_per) disable iff (rst_per) m_stamp_rsp_valid |-> (bx_phase == PHASE_RSP))
+  else $error("stamp answer outside its phase");
+
+  a_rsp_width :
+  assert property (@(posedge clk_per) disable iff (rst_per) !(m_stamp_rsp_valid && rsp_reg))
+  else $error("stamp answer longer than one cycle");
+
+  a_stamp_ready :
+  assert property (@(posedge clk_per) disable iff (rst_per)
+      s_stamp_req_ready |-> (bx_phase == `LROC_PHASE_CW) && !pix_go)
+  else $error("stamp check taken outside the control word phase or beside a pixel access");
+
+  a_cw_hold :
+  assert property (@(posedge clk_per) disable iff (rst_per)
+      run_reg && (cw_cfg != cw_cfg_reg) |-> (phase_reg == `LROC_PHASE_CW))
+  else $error("configuration fields of the control word changed outside phase 8");
+
+  a_cw_op :
+  assert property (@(posedge clk_per) disable iff (rst_per) cw_op <= `LROC_CFG_RD_STAMP)
+  else $error("unknown configuration access in the control word");
+
+  a_mon_forward :
+  assert property (@(posedge clk_per) disable iff (rst_per)
+      m_mon_wr_valid || m_mon_rd_valid |-> (m_mon_addr > `LROC_REG_CFG_LAST))
+  else $error("configuration address forwarded to monitoring");
+
+  a_latency_eff :
+  assert property (@(posedge clk_per) disable iff (rst_per) cfg_latency_eff == cfg_latency + LAT_OFFSET)
+  else $error("effective latency is not the latency plus the fixed offset");
+
+  a_correction :
+  assert property (@(posedge clk_per) disable iff (rst_per) run_reg |-> (correction == corrected_reg))
+  else $error("correction pulse does not follow the register votes");
+
+  a_pix_rdata :
+  assert property (@(posedge clk_per) disable iff (rst_per)
+      run_reg && (pix_rdata != pix_rdata_reg) |-> (phase_reg == 4'd0))
+  else $error("PIX_RDATA changed outside the capture cycle");
+`endif
+
+endmodule
+
+bind lroc_cfg lroc_cfg_chk u_cfg_chk (
+    .clk_per          (clk_per),
+    .rst_per          (rst_per),
+    .bx_phase         (bx_phase),
+    .cfg_latency      (cfg_latency),
+    .cfg_latency_eff  (cfg_latency_eff),
+    .correction       (correction),
+    .corrected        (corrected),
+    .m_mon_wr_valid   (m_mon_wr_valid),
+    .m_mon_rd_valid   (m_mon_rd_valid),
+    .m_mon_addr       (m_mon_addr),
+    .cw_cfg           (cw_cfg),
+    .pix_go           (pix_go_reg),
+    .s_stamp_req_ready(s_stamp_req_ready),
+    .m_stamp_rsp_valid(m_stamp_rsp_valid),
+    .m_rb_valid       (m_rb_valid),
+    .pix_rdata        (pix_rdata_reg)
+);

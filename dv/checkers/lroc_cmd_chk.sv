@@ -1,0 +1,147 @@
+// =============================================================================
+// lroc_cmd_chk.sv : output pulse and lock checks for lroc_cmd
+// =============================================================================
+`include "lroc_defs.vh"
+
+module lroc_cmd_chk (
+    input wire                     clk_per,
+    input wire                     rst_per,
+    input wire [`LROC_PHASE_W-1:0] bx_phase,
+    input wire                     locked,
+    input wire                     bad_frame,
+    input wire                     m_trig_valid,
+    input wire                     m_req_valid,
+    input wire                     clear,
+    input wire                     bcr,
+    input wire                     ecr,
+    input wire                     inject,
+    input wire                     m_reg_wr_valid,
+    input wire                     m_reg_rd_valid,
+    input wire [              1:0] wr_state,
+    input wire [             31:0] ring
+);
+
+  localparam [`LROC_PHASE_W-1:0] PHASE_BAD_2 = `LROC_PHASE_CMD + 4'd2;
+  localparam [`LROC_PHASE_W-1:0] PHASE_BAD_3 = `LROC_PHASE_CMD + 4'd4;
+
+  wire [7:0] pulses;
+  wire       any_pulse;
+
+  assign pulses = {
+    m_trig_valid, m_req_valid, clear, bcr, ecr, inject, m_reg_wr_valid, m_reg_rd_valid
+  };
+  assign any_pulse = |pulses;
+
+  // ---------------------------------------------------------------------------
+  // History
+  // ---------------------------------------------------------------------------
+  reg [7:0] pulses_reg;
+  reg       bad_reg;
+  reg       bad_2_reg;
+  reg       trig_seen_reg;
+  reg       locked_cmd_reg;
+
+  always @(posedge clk_per) begin
+    if (rst_per) begin
+      pulses_reg     <= 8'd0;
+      bad_reg        <= 1'b0;
+      bad_2_reg      <= 1'b0;
+      trig_seen_reg  <= 1'b0;
+      locked_cmd_reg <= 1'b0;
+    end else begin
+      pulses_reg <= pulses;
+      bad_reg    <= bad_frame;
+      if (bx_phase == `LROC_PHASE_CMD) begin
+        bad_2_reg      <= bad_frame;
+        locked_cmd_reg <= locked;
+      end else if (bx_phase == PHASE_BAD_2) begin
+        bad_2_reg <= bad_frame;
+      end
+      if (bx_phase == `LROC_PHASE_LAST) trig_seen_reg <= 1'b0;
+      else if (m_trig_valid) trig_seen_reg <= 1'b1;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Properties
+  // ---------------------------------------------------------------------------
+`ifdef FORMAL
+  always @(posedge clk_per) begin
+    if (!rst_per) begin
+      assert (!any_pulse || (bx_phase == `LROC_PHASE_CMD));
+      assert ((pulses & (pulses - 8'd1)) == 8'd0);
+      assert ((pulses & pulses_reg) == 8'd0);
+      assert (!any_pulse || locked);
+      assert (!(m_trig_valid && trig_seen_reg));
+      assert (!bad_frame || (bx_phase == `LROC_PHASE_CMD) || (bx_phase == PHASE_BAD_2) ||
+              (bx_phase == PHASE_BAD_3));
+      assert (!(bad_frame && bad_reg));
+      assert (!bad_frame || (bx_phase == `LROC_PHASE_CMD) || bad_2_reg);
+      assert (wr_state != 2'd3);
+      assert (!((bx_phase == `LROC_PHASE_CMD) && locked && locked_cmd_reg) || (ring == 32'd0));
+    end
+  end
+`else
+  a_cmd_phase :
+  assert property (@(posedge clk_per) disable iff (rst_per) any_pulse |-> (bx_phase == `LROC_PHASE_CMD))
+  else $error("command pulse outside the command phase");
+
+  a_cmd_one :
+  assert property (@(posedge clk_per) disable iff (rst_per) $onehot0(pulses))
+  else $error("two command pulses in one cycle");
+
+  a_cmd_width :
+  assert property (@(posedge clk_per) disable iff (rst_per) (pulses & pulses_reg) == 8'd0)
+  else $error("command pulse longer than one cycle");
+
+  a_cmd_locked :
+  assert property (@(posedge clk_per) disable iff (rst_per) any_pulse |-> locked)
+  else $error("command executed while unlocked");
+
+  a_one_trigger :
+  assert property (@(posedge clk_per) disable iff (rst_per) !(m_trig_valid && trig_seen_reg))
+  else $error("second trigger in one crossing");
+
+  a_bad_phase :
+  assert property (@(posedge clk_per) disable iff (rst_per)
+      bad_frame |-> (bx_phase == `LROC_PHASE_CMD) || (bx_phase == PHASE_BAD_2) || (bx_phase == PHASE_BAD_3))
+  else $error("dropped-frame pulse in a wrong phase");
+
+  a_bad_width :
+  assert property (@(posedge clk_per) disable iff (rst_per) !(bad_frame && bad_reg))
+  else $error("dropped-frame pulse longer than one cycle");
+
+  a_bad_order :
+  assert property (@(posedge clk_per) disable iff (rst_per)
+      bad_frame && (bx_phase != `LROC_PHASE_CMD) |-> bad_2_reg)
+  else $error("later dropped-frame pulse without the earlier one");
+
+  a_wr_state :
+  assert property (@(posedge clk_per) disable iff (rst_per) wr_state != 2'd3)
+  else $error("register write state out of range");
+
+  a_search_idle :
+  assert property (@(posedge clk_per) disable iff (rst_per)
+      (bx_phase == `LROC_PHASE_CMD) && locked && locked_cmd_reg |-> (ring == 32'd0))
+  else $error("alignment search still counting while locked");
+`endif
+
+endmodule
+
+bind lroc_cmd lroc_cmd_chk u_cmd_chk (
+    .clk_per       (clk_per),
+    .rst_per       (rst_per),
+    .bx_phase      (bx_phase),
+    .locked        (locked),
+    .bad_frame     (bad_frame),
+    .m_trig_valid  (m_trig_valid),
+    .m_req_valid   (m_req_valid),
+    .clear         (clear),
+    .bcr           (bcr),
+    .ecr           (ecr),
+    .inject        (inject),
+    .m_reg_wr_valid(m_reg_wr_valid),
+    .m_reg_rd_valid(m_reg_rd_valid),
+    .wr_state      (wr_state_reg),
+    .ring          (ring_reg)
+);

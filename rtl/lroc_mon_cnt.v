@@ -1,0 +1,93 @@
+// =============================================================================
+// lroc_mon_cnt.v : saturating event and region-loss counters
+// =============================================================================
+`include "lroc_defs.vh"
+
+module lroc_mon_cnt #(
+    parameter N_COL = `LROC_NCOL_CHIP
+) (
+    input  wire                              clk_per,
+    input  wire                              rst_per,
+    input  wire                              clear,
+    input  wire [                      11:0] events,
+    input  wire                              loss_sample,
+    input  wire [N_COL*`LROC_COL_LOSS_W-1:0] col_loss,
+    input  wire [         `LROC_RADDR_W-1:0] rd_addr,
+    output wire [           `LROC_CNT_W-1:0] rd_value,
+    input  wire [         `LROC_RADDR_W-1:0] block_addr,
+    output wire [           `LROC_CNT_W-1:0] block_value
+);
+
+  localparam CNT_W = `LROC_CNT_W;
+  localparam SUM_W = CNT_W + 1;
+  localparam LOSS_W = `LROC_COL_LOSS_W;
+  localparam ADDR_W = `LROC_RADDR_W;
+  localparam EVENTS = 12;
+  localparam [ADDR_W-1:0] EVENT_BASE = `LROC_REG_CNT_FRAMES;
+  localparam [ADDR_W-1:0] LOSS_BASE = `LROC_REG_CNT_LOSS0;
+  localparam [CNT_W-1:0] CNT_MAX = {CNT_W{1'b1}};
+
+  // ---------------------------------------------------------------------------
+  // Event counters
+  // ---------------------------------------------------------------------------
+  wire [EVENTS*CNT_W-1:0] event_flat;
+
+  genvar idx;
+  generate
+    for (idx = 0; idx < EVENTS; idx = idx + 1) begin : g_event
+      reg [CNT_W-1:0] count_reg;
+
+      always @(posedge clk_per) begin
+        if (rst_per || clear) count_reg <= {CNT_W{1'b0}};
+        else if (events[idx] && (count_reg != CNT_MAX))
+          count_reg <= count_reg + {{(CNT_W - 1) {1'b0}}, 1'b1};
+      end
+
+      assign event_flat[idx*CNT_W+:CNT_W] = count_reg;
+    end
+  endgenerate
+
+  // ---------------------------------------------------------------------------
+  // Region-loss counters
+  // ---------------------------------------------------------------------------
+  wire [N_COL*CNT_W-1:0] loss_flat;
+
+  generate
+    for (idx = 0; idx < N_COL; idx = idx + 1) begin : g_loss
+      reg  [CNT_W-1:0] count_reg;
+      wire [SUM_W-1:0] sum;
+
+      assign sum = {1'b0, count_reg} + {{(SUM_W - LOSS_W) {1'b0}}, col_loss[idx*LOSS_W+:LOSS_W]};
+
+      always @(posedge clk_per) begin
+        if (rst_per || clear) count_reg <= {CNT_W{1'b0}};
+        else if (loss_sample) count_reg <= sum[CNT_W] ? CNT_MAX : sum[CNT_W-1:0];
+      end
+
+      assign loss_flat[idx*CNT_W+:CNT_W] = count_reg;
+    end
+  endgenerate
+
+  // ---------------------------------------------------------------------------
+  // Read ports
+  // ---------------------------------------------------------------------------
+  function [CNT_W-1:0] lookup;
+    input [ADDR_W-1:0] addr;
+    input [EVENTS*CNT_W-1:0] event_values;
+    input [N_COL*CNT_W-1:0] loss_values;
+    integer k;
+    begin
+      lookup = {CNT_W{1'b0}};
+      for (k = 0; k < EVENTS; k = k + 1) begin
+        if (addr == EVENT_BASE + k[ADDR_W-1:0]) lookup = event_values[k*CNT_W+:CNT_W];
+      end
+      for (k = 0; k < N_COL; k = k + 1) begin
+        if (addr == LOSS_BASE + k[ADDR_W-1:0]) lookup = loss_values[k*CNT_W+:CNT_W];
+      end
+    end
+  endfunction
+
+  assign rd_value = lookup(rd_addr, event_flat, loss_flat);
+  assign block_value = lookup(block_addr, event_flat, loss_flat);
+
+endmodule
