@@ -81,8 +81,10 @@ Expiring stamp in ``t + 6``                      stamp of ``t + 6`` minus ``L + 
 3.1 Command decoder outputs
 ---------------------------
 
-Every output of ``lroc_cmd`` is a one-cycle pulse in phase 2 (``LROC_PHASE_CMD``) of the crossing in
-which the command takes effect. At most one trigger is released per crossing.
+Every command output of ``lroc_cmd`` is a one-cycle pulse in phase 2 (``LROC_PHASE_CMD``) of the
+crossing in which the command takes effect. At most one trigger is released per crossing. The
+dropped-frame pulse can occur up to three times in one crossing (phases 2, 4 and 6), once for each
+dropped frame, aborted write or loss of lock, and the counter counts every cycle it is high.
 
 3.2 Column and end-of-column FIFO
 ---------------------------------

@@ -88,8 +88,8 @@ phase by itself from ``clk_bx``, so no phase signal is needed at the ports.
 
 Each reset pin is asserted asynchronously and released synchronously. The chip stretches an
 internal reset to at least two crossings, so a pulse of any length on a pin resets the whole of its
-domain and is seen by the other domain. The internal reset of a domain ends at the second rising
-``clk_bx`` edge after the pin is released. Crossing ``E`` below is the first crossing in which
+domain and is seen by the other domain. A pin released during crossing ``n`` (after the edge that
+starts it) ends the internal reset of its domain at the edge that starts crossing ``n + 2``. Crossing ``E`` below is the first crossing in which
 neither internal reset is asserted.
 
 The effect of each reset alone is listed in the following table.
@@ -112,6 +112,8 @@ Reset            Effect
 After either reset the periphery reloads the region stamps. The reload reaches the regions in crossing
 ``E + 1``, and a hit of crossing ``h`` is stored only if ``h >= E``. A trigger whose window starts
 before crossing ``E`` (trigger crossing ``t`` with ``t - L < E``) carries the gap flag in its header.
+A write to ``LATENCY`` that takes effect in crossing ``D`` works the same way with ``D`` in place of
+``E``: untagged entries are freed, and a trigger with ``t - L < D`` carries the gap flag.
 The command decoder needs four sync frames to lock after a periphery reset (section 4.2), so the first
 command can take effect in crossing ``E + 21`` at the earliest.
 
@@ -190,7 +192,7 @@ Clear
 BCR
    The bunch count of crossing ``F`` becomes 0 (section 5.3). The region stamps are reloaded.
 ECR
-   The next trigger released after crossing ``F+5`` gets event count 0.
+   Triggers released from crossing ``F+5`` on count events from 0.
 Register write
    The first frame carries the address. The next two frame slots must hold data frames, the first
    with index 0 and the high data byte, the second with index 1 and the low byte. The write takes
@@ -238,26 +240,29 @@ The rules below decide region overflow exactly. Crossings refer to hit crossings
 * A region hit of crossing ``h`` takes the lowest-numbered free entry (entries 0 to 5). With no free
   entry it is lost and counted as a region loss.
 * An entry that holds a hit of crossing ``h`` that no trigger selects is free for a hit of crossing
-  ``h + L + 3`` or later.
+  ``h + L + 5`` or later.
 * An entry that is selected stays occupied until it is drained or dropped. An entry freed by a drain
   grant or a drop that the regions evaluate in crossing ``x`` is free for a hit of crossing ``x - 1`` or
   later.
 * The tag-bus word of trigger crossing ``t`` and window offset ``k`` is evaluated by the regions in
-  crossing ``t + 6 + k``. The drain of an event starts in the regions at the earliest in the crossing
-  after its last tag-bus word, and one entry per column is granted in each crossing from then on, in
-  priority order (section 5.9).
+  crossing ``t + 6 + k``. The drain of an event reaches the regions in the crossing after its last
+  tag-bus word when no other drain is in progress and no drop is waiting (section 5.9), and one entry per
+  column is granted in each crossing from then on, in priority order.
 
 5.3 Counters and identifiers
 ----------------------------
 
-The bunch counter has 12 bits and counts crossings from 0 to ``ORBIT - 1``, then wraps to 0. A BCR
+The bunch counter has 12 bits and counts crossings from 0 to ``ORBIT - 1``, then wraps to 0. After a
+periphery reset the bunch count of crossing ``E`` is 0. A BCR
 sets the count of its frame's first crossing ``F`` to 0. If the count that the chip had for crossing
 ``F`` was not 0, the BCR is a bunch error. It is counted and sets the bunch-error flag in the next
-header. The first BCR after a periphery reset or after a write to ``ORBIT`` is not checked. Every BCR
+header. The first BCR after a periphery reset or after a write to ``ORBIT`` is not checked. Status bit 4 is set
+while BCRs are checked, that is from the first BCR after such a reset or write. Every BCR
 also reloads the region stamps, which changes nothing while they are in step.
 
 The event counter has 32 bits. Each released trigger takes the current count and advances it by one,
-including a trigger that is lost. An ECR sets the count to 0 for the next released trigger. The header
+including a trigger that is lost. An ECR taking effect in crossing ``F+5`` sets the count to 0 for the triggers released from that
+crossing on. The header
 carries bits 15:0 of the count and the bunch count of the trigger crossing ``t``.
 
 The tag counter has 6 bits. Each released trigger takes the current tag and advances it by one. The
@@ -286,8 +291,8 @@ Dropping   Timed out, its drop not yet in the matrix
 
 A released trigger finds the slot of its tag. If the slot is Free, the trigger is accepted and the slot
 becomes Pending in the crossing of release. If the slot is not Free, the trigger is lost. A lost
-trigger is counted, sets the lost-trigger flag in the next accepted trigger's header, and still takes
-its tag and event count. The window is complete in the crossing after its last tag-bus word is
+trigger is counted, sets the lost-trigger flag in the header of the next accepted trigger, and still
+takes its tag and event count. A bunch error likewise flags the next accepted trigger. The window is complete in the crossing after its last tag-bus word is
 evaluated by the regions, and the slot becomes Tagged, or Requested when it is queued. A Requested slot
 becomes Reading when its drain starts, and Free in the crossing after its trailer is handed to the
 lanes.
@@ -336,7 +341,10 @@ the event being drained. Reading events complete as usual. A Dropping slot compl
 -------------------
 
 The matrix drains one event at a time, in queue order. A drain starts when its slot is Requested and
-every column has finished the previous drain. Each column grants one entry per crossing in priority
+every column has finished the previous drain. It reaches the regions in the later of two crossings:
+the crossing after the event's last tag-bus word, and the second crossing after the crossing in which
+the last column wrote the previous event's end marker. Drops go first, and a drop that waits in that
+crossing delays the drain by one crossing. Each column grants one entry per crossing in priority
 order: lowest region row first, then lowest region column, then lowest entry. When a column has no
 entry of the event left, it writes the event's end marker. A masked column stores no hits, drops its
 entries and answers every drain with the end marker alone.
@@ -351,7 +359,8 @@ An event sends at most ``HIT_CAP`` hits. When the cap is reached, the event's ta
 matrix, so the columns finish at once, and any further hit of the event that reaches the builder is
 discarded. The trailer's hit count is the number of hits sent. If any hit was discarded or dropped,
 the trailer has the truncation flag and the truncated count, so that the hits sent plus the truncated
-count equal the hits that the window selected.
+count equal the hits that the window selected. An event whose window selected exactly ``HIT_CAP``
+hits or fewer is not truncated.
 
 5.11 Injection triggers
 -----------------------
@@ -409,8 +418,8 @@ bunch error   A bunch error occurred since the previous header
 lost trigger  A trigger was lost since the previous header
 desync        A region stamp mismatch was found and the stamps have not been in step since
               for one effective latency (section 8.3)
-gap           The window starts before the stamps were valid (section 3.2), or before the
-              end of one effective latency after a latency write
+gap           The window starts before the stamps were valid or before a latency write
+              (section 3.2)
 injection     The trigger came from the injection sequencer
 ============= ==============================================================================
 
@@ -496,7 +505,8 @@ are not scrambled.
 Each lane sends its blocks as one continuous bit stream, sync header first, and cuts it into one
 32-bit word per crossing, bit 31 first. A 66-bit block takes 2.0625 crossings, so 16 blocks fill 33
 words. The first word after a periphery reset starts with the sync header of the first block. A block
-leaves in the crossing whose lane word carries its first sync-header bit.
+leaves in the crossing whose lane word carries its first sync-header bit. The sync header is sent in the
+order written, so a data block starts with 0 then 1. Only data blocks count for striping (section 7.3).
 
 7.3 Striping
 ------------
@@ -527,7 +537,10 @@ and then ``CNT_LOSS[0]`` to ``CNT_LOSS[N_COL-1]``.
 A leading edge is a rising edge of an unmasked pixel's synchronized discriminator. The leading edges
 of one region in the same crossing form one region hit. A discriminator that rises in crossing ``h``
 is a hit of crossing ``h``. ToT is counted while the synchronized discriminator stays high. A pixel
-that is still high cannot start a new hit.
+that is still high cannot start a new hit. A discriminator that rises in crossing ``h`` and falls in
+crossing ``h + k`` reports ToT code ``k`` (15 for ``k`` of 15 or more). Its entry expires in crossing
+``h + L + 6`` (regions' view), so a pixel with ``k >= L + 4`` reports 15 because its write is
+cancelled.
 
 8.2 Injection
 -------------
@@ -545,15 +558,19 @@ stamps are reloaded from it on every BCR and after either reset. Every ``DSY_INT
 periphery reads one region stamp, stepping through all regions, and compares it with the reference. A
 mismatch is counted and sets the desync status. The desync status ends one effective latency after the
 next reload. A reload that changes a region's stamp frees that region's untagged entries and counts them
-as region losses. A write to ``LATENCY`` frees every untagged entry in the matrix the same way, and
-triggers for the next effective latency carry the gap flag.
+as region losses, except an entry that expires in that crossing, which is freed without being counted.
+A region hit allocated in the crossing of such a reload is lost and counted as well. A write to ``LATENCY`` frees every untagged entry in the matrix the same way and
+sets the gap flag as section 3.2 gives.
 
 8.4 Pixel configuration access
 ------------------------------
 
 Pixel configuration is reached through ``PIX_ADDR``, ``PIX_DATA`` and ``PIX_CMD``. A write to
 ``PIX_CMD`` in crossing ``D`` reaches the regions in crossing ``D + 1``. Read data is in ``PIX_RDATA``
-from crossing ``D + 3`` on. A stamp check of the desync logic waits while a pixel access is in
+from crossing ``D + 3`` on. A pixel configuration written this way applies to hits of crossing ``D``
+and later. A write to ``COLMASK_LO`` or ``COLMASK_HI`` taking effect in crossing ``D`` masks or unmasks
+hits of crossing ``D - 1`` and later, and a masked column frees its stored entries in crossing
+``D + 1``. A stamp check of the desync logic waits while a pixel access is in
 progress.
 
 9 Registers
@@ -610,7 +627,7 @@ Address Name             Access Reset    Fields
 0x29    CNT_STALL        RO     0        Crossings in which a column drain stalled on a full FIFO
 0x2A    CNT_MARKERR      RO     0        End markers with a wrong tag
 0x2B    CNT_TRUNC        RO     0        Truncated events
-0x30    STATUS           RO     --       0 locked, 1 busy, 2 desync, 3 stamps valid, 4 bunch checked
+0x30    STATUS           RO     --       0 locked, 1 busy, 2 desync, 3 stamps valid, 4 BCRs checked
 0x31    EVCNT_LO         RO     0        Next event count, bits 15:0
 0x32    EVCNT_HI         RO     0        Next event count, bits 31:16
 0x33    BCNT             RO     --       Bunch count of the crossing of the read
@@ -647,7 +664,7 @@ Clear during an open window                              The window ends, the sl
 Clear during a drain                                     The draining event completes with all its hits
 Clear and a drain start in one crossing                  The clear wins and the drain does not start
 Drop and drain grant on one entry                        The entry is written to the FIFO and counted as a hit
-Drop and tagging of one entry in one crossing            The entry is freed
+Drop and tagging of one entry in one crossing            The entry is freed and counted as dropped
 Expiry and a ToT write of one entry                      The write is cancelled and the pixel reports code 15
 BCR with triggers in flight                              Triggers already released keep their bunch count
 ECR with triggers in flight                              Triggers already released keep their event count
@@ -657,4 +674,5 @@ Register write to a setting in use                       Takes effect for events
                                                          ``LATENCY`` (section 8.3) and ``LANES`` (section 7.3)
 Register access and stamp check on the column path       The register access goes first
 Seventh hit in a full region                             Lost and counted as a region loss
+Hit while the stamps are invalid or the column masked    Not stored and not counted
 ======================================================== ========================================================
