@@ -512,7 +512,7 @@ order written, so a data block starts with 0 then 1. Only data blocks count for 
 ------------
 
 ``LANES`` selects one to four active lanes (lanes 0 to ``LANES``). Data blocks are dealt round-robin to
-the active lanes, block ``k`` to lane ``k mod n``, counted from reset or from the last write to
+the active lanes, block ``k`` to lane ``k mod n``, counted from reset or from the last change of
 ``LANES``. A receiver merges them in the same order. A lane with nothing to send sends idle blocks.
 Inactive lanes send zero words. ``LANES`` should be written only while no event is in the trigger
 table.

@@ -452,10 +452,17 @@ module lroc_top #(
       wire                     lane_svc_valid;
       wire                     lane_svc_ready;
 
-      assign lane_enable    = (lane <= cfg_lanes);
-      assign lane_svc_valid = (lane == 0) ? svc_valid : 1'b0;
+      // Service blocks use lane 0 only, so the other lanes' ready is left open.
       if (lane == 0) begin : g_svc
-        assign svc_ready = lane_svc_ready;
+        assign lane_enable    = 1'b1;
+        assign lane_svc_valid = svc_valid;
+        assign svc_ready      = lane_svc_ready;
+      end else begin : g_data
+        assign lane_enable    = (cfg_lanes >= lane);
+        assign lane_svc_valid = 1'b0;
+        /* verilator lint_off UNUSEDSIGNAL */
+        wire unused_svc_ready = lane_svc_ready;
+        /* verilator lint_on UNUSEDSIGNAL */
       end
 
       lroc_lane u_lane (

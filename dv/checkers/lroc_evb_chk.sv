@@ -1,0 +1,218 @@
+// =============================================================================
+// lroc_evb_chk.sv : handshake, order and packing checks for lroc_evb
+// =============================================================================
+`include "lroc_defs.vh"
+
+module lroc_evb_chk #(
+    parameter N_COL = `LROC_NCOL_CHIP
+) (
+    input wire                              clk_per,
+    input wire                              rst_per,
+    input wire                              s_ev_valid,
+    input wire [           `LROC_EVD_W-1:0] s_ev_desc,
+    input wire                              s_ev_ready,
+    input wire                              m_ev_done,
+    input wire [                 N_COL-1:0] s_hit_valid,
+    input wire [N_COL*`LROC_HIT_WORD_W-1:0] s_hit_data,
+    input wire [                 N_COL-1:0] s_hit_ready,
+    input wire [                 N_COL-1:0] s_mk_valid,
+    input wire [  N_COL*`LROC_MARKER_W-1:0] s_mk_data,
+    input wire [                 N_COL-1:0] s_mk_ready,
+    input wire                              m_block_valid,
+    input wire [         `LROC_BLOCK_W-1:0] m_block_data,
+    input wire                              m_block_ready,
+    input wire                              item_valid,
+    input wire                              item_ready,
+    input wire                              block_valid,
+    input wire                              block_ready,
+    input wire                              pack_accept,
+    input wire [                       5:0] pack_pos,
+    input wire [                      50:0] pack_rec,
+    input wire                              pack_trailer
+);
+
+  localparam REC_W = 51;
+  localparam [5:0] LAST_START = `LROC_BLOCK_W - `LROC_REC_MIN_ROOM;
+  localparam HEADER_TAG_MSB = REC_W - 1 - 2 - `LROC_HEADER_EVCNT_W - `LROC_BCNT_W;
+  localparam TRAILER_TAG_MSB = REC_W - 1 - 4;
+
+  wire                   ev_accept;
+  wire                   pack_header;
+  wire [`LROC_TAG_W-1:0] header_tag;
+  wire [`LROC_TAG_W-1:0] trailer_tag;
+
+  assign ev_accept   = s_ev_valid & s_ev_ready;
+  assign pack_header = pack_accept & (pack_rec[REC_W-1-:2] == `LROC_REC_HEADER);
+  assign header_tag  = pack_rec[HEADER_TAG_MSB-:`LROC_TAG_W];
+  assign trailer_tag = pack_rec[TRAILER_TAG_MSB-:`LROC_TAG_W];
+
+  // ---------------------------------------------------------------------------
+  // History
+  // ---------------------------------------------------------------------------
+  reg                              ev_hold_reg;
+  reg [           `LROC_EVD_W-1:0] ev_desc_reg;
+  reg                              block_hold_reg;
+  reg [         `LROC_BLOCK_W-1:0] block_data_reg;
+  reg [                 N_COL-1:0] hit_hold_reg;
+  reg [N_COL*`LROC_HIT_WORD_W-1:0] hit_data_reg;
+  reg [                 N_COL-1:0] mk_hold_reg;
+  reg [  N_COL*`LROC_MARKER_W-1:0] mk_data_reg;
+  reg                              in_flight_reg;
+  reg [           `LROC_TAG_W-1:0] tag_reg;
+
+  always @(posedge clk_per) begin
+    if (rst_per) begin
+      ev_hold_reg    <= 1'b0;
+      block_hold_reg <= 1'b0;
+      hit_hold_reg   <= {N_COL{1'b0}};
+      mk_hold_reg    <= {N_COL{1'b0}};
+      in_flight_reg  <= 1'b0;
+      tag_reg        <= {`LROC_TAG_W{1'b0}};
+    end else begin
+      ev_hold_reg    <= s_ev_valid & ~s_ev_ready;
+      block_hold_reg <= m_block_valid & ~m_block_ready;
+      hit_hold_reg   <= s_hit_valid & ~s_hit_ready;
+      mk_hold_reg    <= s_mk_valid & ~s_mk_ready;
+      if (ev_accept) begin
+        in_flight_reg <= 1'b1;
+        tag_reg       <= s_ev_desc[`LROC_EVD_TAG];
+      end else if (m_ev_done) begin
+        in_flight_reg <= 1'b0;
+      end
+    end
+    ev_desc_reg    <= s_ev_desc;
+    block_data_reg <= m_block_data;
+    hit_data_reg   <= s_hit_data;
+    mk_data_reg    <= s_mk_data;
+  end
+
+  // A held head keeps its word. It may vanish, because a matrix reset empties
+  // the column FIFOs and the end-of-column checker covers that case.
+  wire [N_COL-1:0] hit_hold_ok;
+  wire [N_COL-1:0] mk_hold_ok;
+
+  genvar col;
+  generate
+    for (col = 0; col < N_COL; col = col + 1) begin : g_col
+      assign hit_hold_ok[col] = ~hit_hold_reg[col] | ~s_hit_valid[col] | (
+          (s_hit_data[col*`LROC_HIT_WORD_W+:`LROC_HIT_WORD_W] ==
+           hit_data_reg[col*`LROC_HIT_WORD_W+:`LROC_HIT_WORD_W]));
+      assign mk_hold_ok[col] = ~mk_hold_reg[col] | ~s_mk_valid[col] | (
+          (s_mk_data[col*`LROC_MARKER_W+:`LROC_MARKER_W] ==
+           mk_data_reg[col*`LROC_MARKER_W+:`LROC_MARKER_W]));
+    end
+  endgenerate
+
+  // ---------------------------------------------------------------------------
+  // Properties
+  // ---------------------------------------------------------------------------
+  // The descriptor and the column heads come from other units, so the formal
+  // run takes their handshakes as assumptions.
+`ifdef FORMAL
+  always @(posedge clk_per) begin
+    if (!rst_per) begin
+      assume (!ev_hold_reg || (s_ev_valid && (s_ev_desc == ev_desc_reg)));
+      assume (&hit_hold_ok);
+      assume (&mk_hold_ok);
+      assert (!block_hold_reg || (m_block_valid && (m_block_data == block_data_reg)));
+      assert ((s_hit_ready & ~s_hit_valid) == {N_COL{1'b0}});
+      assert ((s_mk_ready & ~s_mk_valid) == {N_COL{1'b0}});
+      assert (!item_valid || item_ready);
+      assert (!block_valid || block_ready);
+      assert (!(ev_accept && in_flight_reg));
+      assert (!pack_header || (in_flight_reg && (header_tag == tag_reg)));
+      assert (!(pack_accept && pack_trailer) || (in_flight_reg && (trailer_tag == tag_reg)));
+      assert (!m_ev_done || in_flight_reg);
+      assert (!pack_accept || (pack_pos <= LAST_START));
+    end
+  end
+`else
+  a_ev_hold :
+  assert property (@(posedge clk_per) disable iff (rst_per)
+      !ev_hold_reg || (s_ev_valid && (s_ev_desc == ev_desc_reg)))
+  else $error("event descriptor withdrawn or changed before it was taken");
+
+  a_hit_hold :
+  assert property (@(posedge clk_per) disable iff (rst_per) &hit_hold_ok)
+  else $error("column hit head changed before it was taken");
+
+  a_mk_hold :
+  assert property (@(posedge clk_per) disable iff (rst_per) &mk_hold_ok)
+  else $error("column marker head changed before it was taken");
+
+  a_block_hold :
+  assert property (@(posedge clk_per) disable iff (rst_per)
+      !block_hold_reg || (m_block_valid && (m_block_data == block_data_reg)))
+  else $error("data block withdrawn or changed before it was taken");
+
+  a_hit_pop_valid :
+  assert property (@(posedge clk_per) disable iff (rst_per)
+      (s_hit_ready & ~s_hit_valid) == {N_COL{1'b0}})
+  else $error("hit pop without a hit");
+
+  a_mk_pop_valid :
+  assert property (@(posedge clk_per) disable iff (rst_per)
+      (s_mk_ready & ~s_mk_valid) == {N_COL{1'b0}})
+  else $error("marker pop without a marker");
+
+  a_item_room :
+  assert property (@(posedge clk_per) disable iff (rst_per) !item_valid || item_ready)
+  else $error("record pushed into a full item queue");
+
+  a_block_room :
+  assert property (@(posedge clk_per) disable iff (rst_per) !block_valid || block_ready)
+  else $error("block pushed into a full block queue");
+
+  a_one_event :
+  assert property (@(posedge clk_per) disable iff (rst_per) !(ev_accept && in_flight_reg))
+  else $error("event taken before the previous trailer was written");
+
+  a_header_order :
+  assert property (@(posedge clk_per) disable iff (rst_per)
+      !pack_header || (in_flight_reg && (header_tag == tag_reg)))
+  else $error("header does not belong to the event taken last");
+
+  a_trailer_order :
+  assert property (@(posedge clk_per) disable iff (rst_per)
+      !(pack_accept && pack_trailer) || (in_flight_reg && (trailer_tag == tag_reg)))
+  else $error("trailer does not belong to the event taken last");
+
+  a_done_in_flight :
+  assert property (@(posedge clk_per) disable iff (rst_per) !m_ev_done || in_flight_reg)
+  else $error("event done without an event");
+
+  a_record_room :
+  assert property (@(posedge clk_per) disable iff (rst_per)
+      !pack_accept || (pack_pos <= LAST_START))
+  else $error("record started with fewer than four bits left in the block");
+`endif
+
+endmodule
+
+bind lroc_evb lroc_evb_chk #(
+    .N_COL(N_COL)
+) u_evb_chk (
+    .clk_per      (clk_per),
+    .rst_per      (rst_per),
+    .s_ev_valid   (s_ev_valid),
+    .s_ev_desc    (s_ev_desc),
+    .s_ev_ready   (s_ev_ready),
+    .m_ev_done    (m_ev_done),
+    .s_hit_valid  (s_hit_valid),
+    .s_hit_data   (s_hit_data),
+    .s_hit_ready  (s_hit_ready),
+    .s_mk_valid   (s_mk_valid),
+    .s_mk_data    (s_mk_data),
+    .s_mk_ready   (s_mk_ready),
+    .m_block_valid(m_block_valid),
+    .m_block_data (m_block_data),
+    .m_block_ready(m_block_ready),
+    .item_valid   (item_valid),
+    .item_ready   (item_ready),
+    .block_valid  (u_pack.block_valid),
+    .block_ready  (u_pack.block_ready),
+    .pack_accept  (u_pack.pack_accept),
+    .pack_pos     (u_pack.pos_reg),
+    .pack_rec     (u_pack.rec_data_reg),
+    .pack_trailer (u_pack.rec_trailer_reg)
+);

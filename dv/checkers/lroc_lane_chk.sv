@@ -1,0 +1,171 @@
+// =============================================================================
+// lroc_lane_chk.sv : handshake, share and stream checks for lroc_lane
+// =============================================================================
+`include "lroc_defs.vh"
+
+module lroc_lane_chk (
+    input wire                     clk_per,
+    input wire                     rst_per,
+    input wire [`LROC_PHASE_W-1:0] bx_phase,
+    input wire                     lane_enable,
+    input wire                     s_data_valid,
+    input wire [`LROC_BLOCK_W-1:0] s_data_block,
+    input wire                     s_data_ready,
+    input wire                     s_svc_valid,
+    input wire [`LROC_BLOCK_W-1:0] s_svc_block,
+    input wire                     s_svc_ready,
+    input wire [ `LROC_LANE_W-1:0] lane_o,
+    input wire                     pick,
+    input wire [              2:0] fifo_level,
+    input wire                     frame_valid,
+    input wire [              1:0] frame_sync,
+    input wire [              6:0] fill
+);
+
+  localparam HIST_W = `LROC_SVC_WINDOW - 1;
+  localparam [2:0] FIFO_DEPTH = 3'd4;
+  localparam [6:0] WORD_BITS = `LROC_LANE_W;
+
+  wire svc_taken;
+  wire word_edge;
+
+  assign svc_taken = s_svc_valid & s_svc_ready;
+  assign word_edge = (bx_phase == `LROC_PHASE_LAST);
+
+  // ---------------------------------------------------------------------------
+  // History
+  // ---------------------------------------------------------------------------
+  reg                     data_hold_reg;
+  reg [`LROC_BLOCK_W-1:0] data_block_reg;
+  reg                     svc_hold_reg;
+  reg [`LROC_BLOCK_W-1:0] svc_block_reg;
+  reg [       HIST_W-1:0] hist_reg;
+  reg                     edge_reg;
+  reg [ `LROC_LANE_W-1:0] lane_reg;
+  reg                     on_reg;
+  reg                     started_reg;
+  // The initial value keeps the first formal step, before any reset edge,
+  // from checking a word that no reset has cleared yet.
+  reg                     rst_reg = 1'b0;
+
+  always @(posedge clk_per) begin
+    if (rst_per) begin
+      data_hold_reg <= 1'b0;
+      svc_hold_reg  <= 1'b0;
+      hist_reg      <= {HIST_W{1'b0}};
+      edge_reg      <= 1'b1;
+      on_reg        <= 1'b0;
+      started_reg   <= 1'b0;
+    end else begin
+      data_hold_reg <= s_data_valid & ~s_data_ready;
+      svc_hold_reg  <= s_svc_valid & ~s_svc_ready;
+      edge_reg      <= word_edge;
+      if (!lane_enable) begin
+        hist_reg <= {HIST_W{1'b0}};
+      end else if (pick) begin
+        hist_reg <= {hist_reg[HIST_W-2:0], svc_taken};
+      end
+      if (word_edge) begin
+        on_reg <= lane_enable;
+      end
+      if (!lane_enable) begin
+        started_reg <= 1'b0;
+      end else if (word_edge && (fill >= WORD_BITS)) begin
+        started_reg <= 1'b1;
+      end
+    end
+    data_block_reg <= s_data_block;
+    svc_block_reg  <= s_svc_block;
+    lane_reg       <= lane_o;
+    rst_reg        <= rst_per;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Properties
+  // ---------------------------------------------------------------------------
+  // The block sources are other units, so the formal run takes their
+  // handshakes as assumptions.
+`ifdef FORMAL
+  always @(posedge clk_per) begin
+    if (!rst_per) begin
+      assume (!data_hold_reg || (s_data_valid && (s_data_block == data_block_reg)));
+      assume (!svc_hold_reg || (s_svc_valid && (s_svc_block == svc_block_reg)));
+      assert (fifo_level <= FIFO_DEPTH);
+      assert (!svc_taken || pick);
+      assert (!svc_taken || (hist_reg == {HIST_W{1'b0}}));
+      assert (!frame_valid || (frame_sync == `LROC_SYNC_DATA) || (frame_sync == `LROC_SYNC_CTRL));
+      assert (edge_reg || (lane_o == lane_reg));
+      assert (on_reg || (lane_o == {`LROC_LANE_W{1'b0}}));
+      assert (!(started_reg && lane_enable && word_edge) || (fill >= WORD_BITS));
+    end else if (rst_reg) begin
+      assert (lane_o == {`LROC_LANE_W{1'b0}});
+    end
+  end
+`else
+  a_data_hold :
+  assert property (@(posedge clk_per) disable iff (rst_per)
+      !data_hold_reg || (s_data_valid && (s_data_block == data_block_reg)))
+  else $error("data block withdrawn or changed before it was taken");
+
+  a_svc_hold :
+  assert property (@(posedge clk_per) disable iff (rst_per)
+      !svc_hold_reg || (s_svc_valid && (s_svc_block == svc_block_reg)))
+  else $error("service block withdrawn or changed before it was taken");
+
+  a_fifo_level :
+  assert property (@(posedge clk_per) disable iff (rst_per) fifo_level <= FIFO_DEPTH)
+  else $error("lane block FIFO overflow");
+
+  a_svc_at_pick :
+  assert property (@(posedge clk_per) disable iff (rst_per) !svc_taken || pick)
+  else $error("service block taken outside a block slot");
+
+  a_svc_share :
+  assert property (@(posedge clk_per) disable iff (rst_per)
+      !svc_taken || (hist_reg == {HIST_W{1'b0}}))
+  else $error("two service blocks within eight blocks");
+
+  a_sync_header :
+  assert property (@(posedge clk_per) disable iff (rst_per)
+      !frame_valid || (frame_sync == `LROC_SYNC_DATA) || (frame_sync == `LROC_SYNC_CTRL))
+  else $error("sync header neither 01 nor 10");
+
+  a_word_at_edge :
+  assert property (@(posedge clk_per) disable iff (rst_per) edge_reg || (lane_o == lane_reg))
+  else $error("lane word changed inside a crossing");
+
+  a_word_off :
+  assert property (@(posedge clk_per) disable iff (rst_per)
+      on_reg || (lane_o == {`LROC_LANE_W{1'b0}}))
+  else $error("lane switched off but word not zero");
+
+  a_stream_continuous :
+  assert property (@(posedge clk_per) disable iff (rst_per)
+      !(started_reg && lane_enable && word_edge) || (fill >= WORD_BITS))
+  else $error("gearbox ran dry in a running stream");
+
+  a_zero_in_reset :
+  assert property (@(posedge clk_per) !(rst_per && rst_reg) || (lane_o == {`LROC_LANE_W{1'b0}}))
+  else $error("lane word not zero during reset");
+`endif
+
+endmodule
+
+bind lroc_lane lroc_lane_chk u_lane_chk (
+    .clk_per     (clk_per),
+    .rst_per     (rst_per),
+    .bx_phase    (bx_phase),
+    .lane_enable (lane_enable),
+    .s_data_valid(s_data_valid),
+    .s_data_block(s_data_block),
+    .s_data_ready(s_data_ready),
+    .s_svc_valid (s_svc_valid),
+    .s_svc_block (s_svc_block),
+    .s_svc_ready (s_svc_ready),
+    .lane_o      (lane_o),
+    .pick        (pick),
+    .fifo_level  (fifo_level),
+    .frame_valid (frame_valid_reg),
+    .frame_sync  (frame_reg[65:64]),
+    .fill        (fill_reg)
+);

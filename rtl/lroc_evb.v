@@ -1,0 +1,462 @@
+// =============================================================================
+// lroc_evb.v : event builder control and column merge
+// =============================================================================
+`include "lroc_defs.vh"
+
+module lroc_evb #(
+    parameter N_COL = `LROC_NCOL_CHIP
+) (
+    input  wire                              clk_per,
+    input  wire                              rst_per,
+    input  wire [         `LROC_PHASE_W-1:0] bx_phase,
+    input  wire [        `LROC_HITCAP_W-1:0] cfg_hit_cap,
+    input  wire [                       7:0] cfg_pack_hold,
+    input  wire                              s_ev_valid,
+    input  wire [           `LROC_EVD_W-1:0] s_ev_desc,
+    output wire                              s_ev_ready,
+    output wire                              m_ev_done,
+    output wire                              m_cap_drop,
+    input  wire                              s_ev_close,
+    input  wire                              s_ev_mreset,
+    input  wire [                 N_COL-1:0] s_hit_valid,
+    input  wire [N_COL*`LROC_HIT_WORD_W-1:0] s_hit_data,
+    output wire [                 N_COL-1:0] s_hit_ready,
+    input  wire [                 N_COL-1:0] s_mk_valid,
+    input  wire [  N_COL*`LROC_MARKER_W-1:0] s_mk_data,
+    output wire [                 N_COL-1:0] s_mk_ready,
+    output wire                              m_block_valid,
+    output wire [         `LROC_BLOCK_W-1:0] m_block_data,
+    input  wire                              m_block_ready,
+    output wire                              marker_err,
+    output wire                              trunc
+);
+
+  localparam COL_W = (N_COL > 1) ? $clog2(N_COL) : 1;
+  localparam integer LAST_INDEX = N_COL - 1;
+  localparam [COL_W-1:0] LAST_COL = LAST_INDEX[COL_W-1:0];
+
+  // builder states
+  localparam [1:0] ST_IDLE = 2'd0;
+  localparam [1:0] ST_COLS = 2'd1;
+  localparam [1:0] ST_TRAILER = 2'd2;
+  localparam [1:0] ST_DONE = 2'd3;
+
+  // item word to the packer: kind, record length, record or hit fields
+  localparam LEN_W = 6;
+  localparam REC_W = 51;
+  localparam ITEM_W = 2 + LEN_W + REC_W;
+  localparam ITEM_FIFO_DEPTH = 4;
+  localparam ITEM_FIFO_AW = 2;
+  localparam [1:0] ITEM_HIT = 2'd0;
+  localparam [1:0] ITEM_HEADER = 2'd1;
+  localparam [1:0] ITEM_TRAILER = 2'd2;
+
+  localparam [LEN_W-1:0] TRAILER_LEN = `LROC_TRAILER_BITS;
+  localparam [LEN_W-1:0] TRAILER_TRUNC_LEN = `LROC_TRAILER_BITS + `LROC_TRUNC_CNT_W;
+  localparam [LEN_W-1:0] HEADER_LEN = `LROC_HEADER_BITS;
+  localparam [`LROC_TRUNC_CNT_W-1:0] TRUNC_MAX = {`LROC_TRUNC_CNT_W{1'b1}};
+
+  integer                         c;
+  integer                         s;
+
+  // ---------------------------------------------------------------------------
+  // Registers
+  // ---------------------------------------------------------------------------
+  reg     [                  1:0] state_reg;
+  reg     [                  1:0] state_next;
+  reg     [            COL_W-1:0] cur_reg;
+  reg     [            COL_W-1:0] cur_next;
+  reg     [   `LROC_HITCNT_W-1:0] count_reg;
+  reg     [   `LROC_HITCNT_W-1:0] count_next;
+  reg     [   `LROC_EVHITS_W-1:0] sent_reg;
+  reg     [   `LROC_EVHITS_W-1:0] sent_next;
+  reg     [   `LROC_HITCAP_W-1:0] cap_reg;
+  reg     [   `LROC_HITCAP_W-1:0] cap_next;
+  reg                             capped_reg;
+  reg                             capped_next;
+  reg     [`LROC_TRUNC_CNT_W-1:0] trunc_cnt_reg;
+  reg     [`LROC_TRUNC_CNT_W-1:0] trunc_cnt_next;
+  reg                             merr_reg;
+  reg                             merr_next;
+  reg                             mreset_reg;
+  reg                             mreset_next;
+  reg     [      `LROC_TAG_W-1:0] tag_reg;
+  reg     [      `LROC_TAG_W-1:0] tag_next;
+  reg     [     `LROC_BCNT_W-1:0] bcnt_reg;
+  reg     [     `LROC_BCNT_W-1:0] bcnt_next;
+  reg                             wide_reg;
+  reg                             wide_next;
+  reg     [            N_COL-1:0] skip_reg;
+  reg     [            N_COL-1:0] skip_next;
+  reg                             cap_drop_reg;
+  reg                             cap_drop_next;
+  reg                             marker_err_reg;
+  reg                             marker_err_next;
+  reg                             trunc_reg;
+  reg                             trunc_next;
+
+  // ---------------------------------------------------------------------------
+  // Current column heads
+  // ---------------------------------------------------------------------------
+  wire                            hit_valid_cur;
+  wire    [ `LROC_HIT_WORD_W-1:0] hit_cur;
+  wire                            mk_valid_cur;
+  // marker bits 1:0 are spare
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire    [   `LROC_MARKER_W-1:0] mk_cur;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire    [      `LROC_TAG_W-1:0] mk_tag_cur;
+  wire    [   `LROC_HITCNT_W-1:0] mk_hits_cur;
+  wire    [   `LROC_HITCNT_W-1:0] mk_dropped_cur;
+  wire    [  `LROC_TRUNC_CNT_W:0] trunc_sum;
+
+  assign hit_valid_cur = s_hit_valid[cur_reg];
+  assign hit_cur = s_hit_data[cur_reg*`LROC_HIT_WORD_W+:`LROC_HIT_WORD_W];
+  assign mk_valid_cur = s_mk_valid[cur_reg];
+  assign mk_cur = s_mk_data[cur_reg*`LROC_MARKER_W+:`LROC_MARKER_W];
+  assign mk_tag_cur = mk_cur[`LROC_MK_TAG];
+  assign mk_hits_cur = mk_cur[`LROC_MK_HITS];
+  assign mk_dropped_cur = mk_cur[`LROC_MK_DROPPED];
+  assign trunc_sum = {1'b0, trunc_cnt_reg} +
+      {{(`LROC_TRUNC_CNT_W + 1 - `LROC_HITCNT_W) {1'b0}}, mk_dropped_cur};
+
+  // ---------------------------------------------------------------------------
+  // Empty column scan
+  // ---------------------------------------------------------------------------
+  // skip_reg marks columns whose head marker closes the event with no hit and
+  // no drop. A run of them starting at the current column is passed in one cycle.
+  reg  [N_COL-1:0] at_or_after;
+  reg  [N_COL-1:0] blocked;
+  reg  [N_COL-1:0] blocked_seen;
+  reg  [N_COL-1:0] scan_pop;
+  reg  [N_COL-1:0] scan_first;
+  reg  [COL_W-1:0] scan_col;
+  wire             scan_end;
+
+  always @* begin
+    for (c = 0; c < N_COL; c = c + 1) begin
+      at_or_after[c] = (c[COL_W-1:0] >= cur_reg);
+    end
+
+    blocked      = at_or_after & ~skip_reg;
+
+    // running OR, log depth
+    blocked_seen = blocked;
+    for (s = 1; s < N_COL; s = s * 2) begin
+      for (c = N_COL - 1; c >= s; c = c - 1) begin
+        blocked_seen[c] = blocked_seen[c] | blocked_seen[c-s];
+      end
+    end
+
+    scan_pop   = at_or_after & ~blocked_seen;
+    scan_first = blocked & ~{blocked_seen[N_COL-2:0], 1'b0};
+
+    scan_col   = {COL_W{1'b0}};
+    for (c = 0; c < N_COL; c = c + 1) begin
+      if (scan_first[c]) begin
+        scan_col = scan_col | c[COL_W-1:0];
+      end
+    end
+  end
+
+  assign scan_end = ~blocked_seen[N_COL-1];
+
+  // ---------------------------------------------------------------------------
+  // Item queue
+  // ---------------------------------------------------------------------------
+  reg                   item_valid;
+  reg  [    ITEM_W-1:0] item_data;
+  wire                  item_ready;
+  wire                  pack_valid;
+  wire [    ITEM_W-1:0] pack_data;
+  wire                  pack_ready;
+  // the builder uses the ready flag only
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [ITEM_FIFO_AW:0] item_level;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  lroc_fifo #(
+      .WIDTH(ITEM_W),
+      .DEPTH(ITEM_FIFO_DEPTH),
+      .AW   (ITEM_FIFO_AW)
+  ) u_item_fifo (
+      .clk    (clk_per),
+      .rst    (rst_per),
+      .s_valid(item_valid),
+      .s_data (item_data),
+      .s_ready(item_ready),
+      .m_valid(pack_valid),
+      .m_data (pack_data),
+      .m_ready(pack_ready),
+      .level  (item_level)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Records
+  // ---------------------------------------------------------------------------
+  // the header carries bits 15:0 of the event count only
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [`LROC_EVCNT_W-1:0] desc_evcnt;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [        REC_W-1:0] header_rec;
+  wire [        REC_W-1:0] trailer_rec;
+  wire                     trunc_flag;
+  wire                     mreset_flag;
+
+  assign desc_evcnt = s_ev_desc[`LROC_EVD_EVCNT];
+  assign header_rec = {
+    `LROC_REC_HEADER,
+    desc_evcnt[`LROC_HEADER_EVCNT_W-1:0],
+    s_ev_desc[`LROC_EVD_BCNT],
+    s_ev_desc[`LROC_EVD_TAG],
+    s_ev_desc[`LROC_EVD_WINDOW],
+    s_ev_desc[`LROC_EVD_HFLAGS],
+    {(REC_W - `LROC_HEADER_BITS) {1'b0}}
+  };
+
+  assign trunc_flag = (trunc_cnt_reg != {`LROC_TRUNC_CNT_W{1'b0}});
+  assign mreset_flag = mreset_reg | s_ev_mreset | s_ev_close;
+
+  assign trailer_rec = {
+    `LROC_REC_ESCAPE,
+    `LROC_ESC_TRAILER,
+    tag_reg,
+    bcnt_reg,
+    sent_reg,
+    trunc_flag,
+    mreset_flag,
+    merr_reg,
+    trunc_cnt_reg
+  };
+
+  // ---------------------------------------------------------------------------
+  // Builder
+  // ---------------------------------------------------------------------------
+  reg              accept;
+  reg  [N_COL-1:0] hit_pop;
+  reg  [N_COL-1:0] mk_pop;
+  reg              capped_now;
+  reg              tag_bad;
+  reg              col_end;
+  reg              advance;
+  wire             ev_done;
+
+  always @* begin
+    state_next      = state_reg;
+    cur_next        = cur_reg;
+    count_next      = count_reg;
+    sent_next       = sent_reg;
+    cap_next        = cap_reg;
+    capped_next     = capped_reg;
+    trunc_cnt_next  = trunc_cnt_reg;
+    merr_next       = merr_reg;
+    mreset_next     = mreset_reg;
+    tag_next        = tag_reg;
+    bcnt_next       = bcnt_reg;
+    wide_next       = wide_reg;
+    cap_drop_next   = 1'b0;
+    marker_err_next = 1'b0;
+    trunc_next      = 1'b0;
+    item_valid      = 1'b0;
+    item_data       = {ITEM_W{1'b0}};
+    hit_pop         = {N_COL{1'b0}};
+    mk_pop          = {N_COL{1'b0}};
+    accept          = 1'b0;
+    advance         = 1'b0;
+
+    capped_now      = capped_reg | (sent_reg == cap_reg);
+    tag_bad         = mk_valid_cur & (mk_tag_cur != tag_reg);
+    col_end         = mk_valid_cur & ~tag_bad & (count_reg >= mk_hits_cur);
+
+    case (state_reg)
+      ST_IDLE: begin
+        accept = s_ev_valid & item_ready & ~rst_per;
+        if (accept) begin
+          tag_next       = s_ev_desc[`LROC_EVD_TAG];
+          bcnt_next      = s_ev_desc[`LROC_EVD_BCNT];
+          wide_next      = (s_ev_desc[`LROC_EVD_WINDOW] != {`LROC_OFFSET_W{1'b0}});
+          cap_next       = cfg_hit_cap;
+          cur_next       = {COL_W{1'b0}};
+          count_next     = {`LROC_HITCNT_W{1'b0}};
+          sent_next      = {`LROC_EVHITS_W{1'b0}};
+          capped_next    = 1'b0;
+          trunc_cnt_next = {`LROC_TRUNC_CNT_W{1'b0}};
+          merr_next      = 1'b0;
+          mreset_next    = s_ev_mreset;
+          item_valid     = 1'b1;
+          item_data      = {ITEM_HEADER, HEADER_LEN, header_rec};
+          state_next     = ST_COLS;
+        end
+      end
+
+      ST_COLS: begin
+        mreset_next = mreset_reg | s_ev_mreset;
+
+        // one drop request when the cap is reached
+        if (!capped_reg && (sent_reg == cap_reg)) begin
+          capped_next   = 1'b1;
+          cap_drop_next = 1'b1;
+        end
+
+        if (s_ev_close) begin
+          mreset_next = 1'b1;
+          state_next  = ST_TRAILER;
+        end else if (skip_reg[cur_reg]) begin
+          mk_pop     = scan_pop & s_mk_valid;
+          count_next = {`LROC_HITCNT_W{1'b0}};
+          if (scan_end) begin
+            state_next = ST_TRAILER;
+          end else begin
+            cur_next = scan_col;
+          end
+        end else if (tag_bad) begin
+          // A foreign marker is consumed so that a stale one cannot block the
+          // column for every later event.
+          mk_pop[cur_reg] = 1'b1;
+          merr_next       = 1'b1;
+          marker_err_next = 1'b1;
+          advance         = 1'b1;
+        end else if (col_end) begin
+          mk_pop[cur_reg] = 1'b1;
+          trunc_cnt_next  = trunc_sum[`LROC_TRUNC_CNT_W] ? TRUNC_MAX :
+                                                           trunc_sum[`LROC_TRUNC_CNT_W-1:0];
+          advance = 1'b1;
+        end else if (hit_valid_cur && capped_now) begin
+          hit_pop[cur_reg] = 1'b1;
+          count_next       = count_reg + 1'b1;
+          if (trunc_cnt_reg != TRUNC_MAX) begin
+            trunc_cnt_next = trunc_cnt_reg + 1'b1;
+          end
+        end else if (hit_valid_cur && item_ready) begin
+          hit_pop[cur_reg] = 1'b1;
+          count_next = count_reg + 1'b1;
+          sent_next = sent_reg + 1'b1;
+          item_valid = 1'b1;
+          item_data = {
+            ITEM_HIT,
+            {LEN_W{1'b0}},
+            {(REC_W - 1 - `LROC_CCOL_W - `LROC_HIT_WORD_W) {1'b0}},
+            wide_reg,
+            {{(`LROC_CCOL_W - COL_W) {1'b0}}, cur_reg},
+            hit_cur
+          };
+        end
+
+        if (advance) begin
+          count_next = {`LROC_HITCNT_W{1'b0}};
+          if (cur_reg == LAST_COL) begin
+            state_next = ST_TRAILER;
+          end else begin
+            cur_next = cur_reg + 1'b1;
+          end
+        end
+      end
+
+      ST_TRAILER: begin
+        mreset_next = mreset_flag;
+        if (item_ready) begin
+          item_valid = 1'b1;
+          item_data  = {ITEM_TRAILER, trunc_flag ? TRAILER_TRUNC_LEN : TRAILER_LEN, trailer_rec};
+          trunc_next = trunc_flag;
+          state_next = ST_DONE;
+        end
+      end
+
+      default: begin
+        if (ev_done) begin
+          state_next = ST_IDLE;
+        end
+      end
+    endcase
+  end
+
+  // Skip flags follow the marker heads one cycle late. A head popped in this
+  // cycle is masked because its successor is not visible yet.
+  wire [`LROC_TAG_W-1:0] skip_tag;
+
+  assign skip_tag = accept ? s_ev_desc[`LROC_EVD_TAG] : tag_reg;
+
+  genvar col;
+  generate
+    for (col = 0; col < N_COL; col = col + 1) begin : g_skip
+      // marker bits 1:0 are spare
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire [`LROC_MARKER_W-1:0] mk_word;
+      /* verilator lint_on UNUSEDSIGNAL */
+
+      assign mk_word = s_mk_data[col*`LROC_MARKER_W+:`LROC_MARKER_W];
+
+      always @* begin
+        skip_next[col] = s_mk_valid[col] & ~mk_pop[col] & (mk_word[`LROC_MK_TAG] == skip_tag) &
+            (mk_word[`LROC_MK_HITS] == {`LROC_HITCNT_W{1'b0}}) &
+            (mk_word[`LROC_MK_DROPPED] == {`LROC_HITCNT_W{1'b0}});
+      end
+    end
+  endgenerate
+
+  always @(posedge clk_per) begin
+    if (rst_per) begin
+      state_reg      <= ST_IDLE;
+      cur_reg        <= {COL_W{1'b0}};
+      count_reg      <= {`LROC_HITCNT_W{1'b0}};
+      sent_reg       <= {`LROC_EVHITS_W{1'b0}};
+      cap_reg        <= {`LROC_HITCAP_W{1'b0}};
+      capped_reg     <= 1'b0;
+      trunc_cnt_reg  <= {`LROC_TRUNC_CNT_W{1'b0}};
+      merr_reg       <= 1'b0;
+      mreset_reg     <= 1'b0;
+      tag_reg        <= {`LROC_TAG_W{1'b0}};
+      bcnt_reg       <= {`LROC_BCNT_W{1'b0}};
+      wide_reg       <= 1'b0;
+      skip_reg       <= {N_COL{1'b0}};
+      cap_drop_reg   <= 1'b0;
+      marker_err_reg <= 1'b0;
+      trunc_reg      <= 1'b0;
+    end else begin
+      state_reg      <= state_next;
+      cur_reg        <= cur_next;
+      count_reg      <= count_next;
+      sent_reg       <= sent_next;
+      cap_reg        <= cap_next;
+      capped_reg     <= capped_next;
+      trunc_cnt_reg  <= trunc_cnt_next;
+      merr_reg       <= merr_next;
+      mreset_reg     <= mreset_next;
+      tag_reg        <= tag_next;
+      bcnt_reg       <= bcnt_next;
+      wide_reg       <= wide_next;
+      skip_reg       <= skip_next;
+      cap_drop_reg   <= cap_drop_next;
+      marker_err_reg <= marker_err_next;
+      trunc_reg      <= trunc_next;
+    end
+  end
+
+  assign s_ev_ready  = (state_reg == ST_IDLE) & item_ready & ~rst_per;
+  assign s_hit_ready = hit_pop;
+  assign s_mk_ready  = mk_pop;
+  assign m_cap_drop  = cap_drop_reg;
+  assign marker_err  = marker_err_reg;
+  assign trunc       = trunc_reg;
+  assign m_ev_done   = ev_done;
+
+  // ---------------------------------------------------------------------------
+  // Packer
+  // ---------------------------------------------------------------------------
+  lroc_evb_pack #(
+      .ITEM_W(ITEM_W)
+  ) u_pack (
+      .clk_per      (clk_per),
+      .rst_per      (rst_per),
+      .bx_phase     (bx_phase),
+      .cfg_pack_hold(cfg_pack_hold),
+      .s_item_valid (pack_valid),
+      .s_item_data  (pack_data),
+      .s_item_ready (pack_ready),
+      .m_block_valid(m_block_valid),
+      .m_block_data (m_block_data),
+      .m_block_ready(m_block_ready),
+      .ev_done      (ev_done)
+  );
+
+endmodule
