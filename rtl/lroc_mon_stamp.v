@@ -129,7 +129,7 @@ module lroc_mon_stamp #(
   // A trigger for crossing t, released in c = t + 5, has the gap when its
   // window starts before X (t - L < X, so c < X + L + 5), where X is the
   // crossing that ended the reset or took the latency write.
-  reg  [SPAN_W-1:0] gap_left_reg;
+  reg  [SPAN_W-1:0] since_reg;
   reg               latency_written_reg;
   wire [SPAN_W-1:0] span;
 
@@ -137,20 +137,19 @@ module lroc_mon_stamp #(
 
   always @(posedge clk_per) begin
     if (rst_any_per) begin
-      gap_left_reg        <= span;
+      since_reg           <= {SPAN_W{1'b0}};
       latency_written_reg <= 1'b0;
     end else begin
       latency_written_reg <= latency_written;
-      // the new latency is on cfg_latency_eff one cycle after the write
-      if (latency_written_reg) begin
-        if (span > gap_left_reg) gap_left_reg <= span;
-      end else if (crossing_end && (gap_left_reg != {SPAN_W{1'b0}})) begin
-        gap_left_reg <= gap_left_reg - SPAN_ONE;
+      if (latency_written) begin
+        since_reg <= {SPAN_W{1'b0}};
+      end else if (crossing_end && !since_reg[SPAN_W-1]) begin
+        since_reg <= since_reg + SPAN_ONE;
       end
     end
   end
 
-  assign gap = (gap_left_reg != {SPAN_W{1'b0}}) | latency_written | latency_written_reg;
+  assign gap = (since_reg < span) | latency_written | latency_written_reg;
 
   // ---------------------------------------------------------------------------
   // Stamp checks
