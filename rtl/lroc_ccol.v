@@ -3,10 +3,6 @@
 // =============================================================================
 `include "lroc_defs.vh"
 
-`ifndef LROC_RECORD_W
-`define LROC_RECORD_W 22
-`endif
-
 module lroc_ccol (
     input  wire                                      clk_bx,
     input  wire                                      rst_bx,

@@ -38,6 +38,7 @@
 `define LROC_LOSS_W           3
 `define LROC_COL_LOSS_W       12
 `define LROC_HITCNT_W         12
+`define LROC_RECORD_W         22
 
 // entry states
 `define LROC_ENTRY_FREE       2'd0
