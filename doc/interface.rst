@@ -295,7 +295,9 @@ trigger is counted, sets the lost-trigger flag in the header of the next accepte
 takes its tag and event count. A bunch error likewise flags the next accepted trigger. The window is complete in the crossing after its last tag-bus word is
 evaluated by the regions, and the slot becomes Tagged, or Requested when it is queued. A Requested slot
 becomes Reading when its drain starts, and Free in the crossing after its trailer is handed to the
-lanes.
+lanes. A queued Pending slot whose drain can start at once skips Requested: its drain is written in the
+crossing of its last tag-bus word's evaluation, and it becomes Reading then. A clear in that crossing
+still frees it, and a clear one crossing later finds it Reading.
 
 5.5 Busy
 --------
@@ -671,7 +673,9 @@ ECR with triggers in flight                              Triggers already releas
 Injection trigger and command trigger in one crossing    Section 5.11
 Lock lost in the middle of a trigger frame               The frame is bad and none of its triggers is released
 Register write to a setting in use                       Takes effect for events triggered after it, except
-                                                         ``LATENCY`` (section 8.3) and ``LANES`` (section 7.3)
+                                                         ``LATENCY`` (section 8.3), ``LANES`` (section 7.3)
+                                                         and ``TIMEOUT``, which applies at once to every
+                                                         Tagged slot
 Register access and stamp check on the column path       The register access goes first
 Seventh hit in a full region                             Lost and counted as a region loss
 Hit while the stamps are invalid or the column masked    Not stored and not counted
