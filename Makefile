@@ -1,0 +1,110 @@
+# =============================================================================
+# Makefile : lint, tests, elaboration check and protocol models
+# =============================================================================
+SHELL         := bash
+.SHELLFLAGS   := -o pipefail -c
+MAKEFLAGS     += --no-print-directory
+
+BUILD         := build
+NPROC         ?= $(shell nproc)
+TOP           := lroc_top
+WAIVERS       := rtl/lint_waivers.vlt
+MODEL_TIMEOUT ?= 300
+
+# -----------------------------------------------------------------------------
+# Shipped builds
+# -----------------------------------------------------------------------------
+BUILDS        := chip layout
+LIST_chip     := rtl/lroc_chip.f
+LIST_layout   := rtl/lroc_layout.f
+
+# -----------------------------------------------------------------------------
+# Open tools
+# -----------------------------------------------------------------------------
+OPEN_TOOLS    := verilator slang verible-verilog-format verible-verilog-lint
+VERILATOR_LINT = verilator --cc --hierarchical -Wall --quiet -j $(NPROC) \
+                 +1364-2005ext+v
+SLANG_LINT     = slang --quiet --std 1364-2005 -Wextra -Wconversion -Wpedantic \
+                 -Werror --error-limit 0
+
+include tools/tools.mk
+
+export NPROC
+
+.PHONY: ci lint elab test model tools clean
+
+# -----------------------------------------------------------------------------
+# Continuous integration
+# -----------------------------------------------------------------------------
+# Every stage runs even after a failure, and the test summary comes last.
+ci:
+	@status=0; \
+	for stage in lint elab; do \
+	  start=$$SECONDS; \
+	  $(MAKE) -j$(NPROC) -Otarget $$stage || status=1; \
+	  echo "$$stage: $$((SECONDS - start)) s"; \
+	done; \
+	$(MAKE) test || status=1; \
+	exit $$status
+
+# -----------------------------------------------------------------------------
+# Lint
+# -----------------------------------------------------------------------------
+lint: $(BUILDS:%=lint-verilator-%) $(BUILDS:%=lint-slang-%)
+
+# Verilator's lint mode works through every region instance, about half an hour
+# on the chip build. Both builds are verilated hierarchically instead, with no
+# C++ compile, which reports the same warnings in one to two minutes.
+$(BUILDS:%=lint-verilator-%): lint-verilator-%:
+	@rm -rf $(BUILD)/lint/$* && mkdir -p $(BUILD)/lint
+	$(VERILATOR_LINT) --top-module $(TOP) --Mdir $(BUILD)/lint/$* \
+	  -f $(LIST_$*) $(WAIVERS) 2>&1 | tee $(BUILD)/lint/verilator_$*.log
+
+$(BUILDS:%=lint-slang-%): lint-slang-%:
+	@mkdir -p $(BUILD)/lint
+	$(SLANG_LINT) --top $(TOP) -f $(LIST_$*) 2>&1 | tee $(BUILD)/lint/slang_$*.log
+
+# -----------------------------------------------------------------------------
+# Elaboration check in the synthesis tool
+# -----------------------------------------------------------------------------
+elab: $(BUILDS:%=elab-%)
+
+$(BUILDS:%=elab-%): elab-%:
+	@mkdir -p $(BUILD)/elab
+	$(call SYN_LINT,$(LIST_$*)) 2>&1 | tee $(BUILD)/elab/$*.log
+
+# -----------------------------------------------------------------------------
+# Tests
+# -----------------------------------------------------------------------------
+test:
+	@bash dv/run_tests.sh dv/tests.list $(BUILD)
+
+# -----------------------------------------------------------------------------
+# Protocol models
+# -----------------------------------------------------------------------------
+MODELS := $(wildcard model/*.m)
+
+model: $(MODELS:model/%.m=model-%)
+	@test -n "$(MODELS)" || { echo "model: no model/*.m to run"; exit 1; }
+
+$(MODELS:model/%.m=model-%): model-%: model/%.m
+	@mkdir -p $(BUILD)/model
+	rumur --output $(BUILD)/model/$*.c $<
+	cc -O2 -mcx16 -o $(BUILD)/model/$* $(BUILD)/model/$*.c -lpthread
+	@timeout $(MODEL_TIMEOUT) $(BUILD)/model/$* 2>&1 | tee $(BUILD)/model/$*.log; \
+	  status=$$?; ((status != 124)) || echo "model $*: stopped after $(MODEL_TIMEOUT) s"; \
+	  exit $$status
+	@grep -Eq '^\s*[0-9]+ states, [0-9]+ rules fired' $(BUILD)/model/$*.log || \
+	  { echo "model $*: no state count in the log"; exit 1; }
+
+# -----------------------------------------------------------------------------
+# Housekeeping
+# -----------------------------------------------------------------------------
+tools:
+	@for tool in $(OPEN_TOOLS) $(EDA_TOOLS); do \
+	  command -v $$tool > /dev/null || { echo "tools: $$tool is not on PATH"; exit 1; }; \
+	done
+	@echo "tools: $(OPEN_TOOLS) $(EDA_TOOLS) found"
+
+clean:
+	rm -rf $(BUILD)

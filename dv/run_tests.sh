@@ -1,0 +1,150 @@
+#!/usr/bin/env bash
+# =============================================================================
+# run_tests.sh : build and run the tests of a test list
+# =============================================================================
+set -euo pipefail
+cd "${TEST_ROOT:-$(dirname "$0")/..}"
+unset MAKEFLAGS MFLAGS MAKELEVEL
+
+list=${1:-dv/tests.list}
+build=${2:-build}
+parallel=${NPROC:-$(nproc)}
+test_limit=${TEST_TIMEOUT:-300}
+build_limit=${BUILD_TIMEOUT:-900}
+fail_re="TEST FAILED|%Error|%Fatal${SIM_FAIL_RE:+|$SIM_FAIL_RE}"
+out=$build/test
+start=$SECONDS
+
+rm -rf "$out"
+mkdir -p "$out/log" "$out/result"
+
+# -----------------------------------------------------------------------------
+# Test list
+# -----------------------------------------------------------------------------
+declare -a names=() sims=() tops=() lists=() bargs=() pargs=() seeds=() known=() dirs=()
+declare -A builds=() seen=()
+count=0
+while read -r t_name t_sim t_top t_list t_args t_plus t_seed t_status t_extra; do
+  [[ -z $t_name || $t_name == \#* ]] && continue
+  where="$list: test $t_name"
+  [[ $t_name =~ ^[A-Za-z0-9_.-]+$ ]] || { echo "$where: bad name"; exit 2; }
+  [[ -z ${seen[$t_name]:-} ]] || { echo "$where: listed twice"; exit 2; }
+  [[ $t_sim == verilator || $t_sim == sim ]] || { echo "$where: unknown simulator '$t_sim'"; exit 2; }
+  [[ -f $t_list ]] || { echo "$where: no file list '$t_list'"; exit 2; }
+  [[ $t_seed =~ ^[1-9][0-9]*$ ]] || { echo "$where: seed must be a positive integer"; exit 2; }
+  [[ -z $t_status || $t_status == known ]] || { echo "$where: last column must be known"; exit 2; }
+  [[ -z $t_extra ]] || { echo "$where: too many columns"; exit 2; }
+  [[ $t_args == - ]] && t_args=
+  [[ $t_plus == - ]] && t_plus=
+
+  seen[$t_name]=1
+  names[count]=$t_name sims[count]=$t_sim tops[count]=$t_top lists[count]=$t_list
+  bargs[count]=${t_args//,/ } pargs[count]=${t_plus//,/ } seeds[count]=$t_seed
+  known[count]=$t_status dirs[count]=
+  if [[ $t_sim == verilator ]]; then
+    key=$(echo "$t_top $t_list ${bargs[count]}" | md5sum | cut -c1-12)
+    dirs[count]=$build/sim/${t_top}_$key
+    builds[${dirs[count]}]="$t_top $t_list ${bargs[count]}"
+  fi
+  count=$((count + 1))
+done < "$list"
+
+throttle() { while (($(jobs -rp | wc -l) >= parallel)); do wait -n || true; done; }
+
+# -----------------------------------------------------------------------------
+# Verilator builds, one per distinct top, file list and build arguments
+# -----------------------------------------------------------------------------
+build_one() {
+  local dir=$1 top=$2 flist=$3
+  shift 3
+  local rc=0
+  mkdir -p "$dir"
+  rm -f "$dir/ok"
+  timeout --kill-after=10 "$build_limit" verilator --binary --timing --assert -O2 \
+    -j "$build_jobs" --quiet --x-assign unique --x-initial unique --top-module "$top" \
+    --Mdir "$dir" -f "$flist" rtl/lint_waivers.vlt "$@" > "$dir/build.log" 2>&1 || rc=$?
+  if ((rc == 0)); then
+    touch "$dir/ok"
+  elif ((rc == 124 || rc == 137)); then
+    echo "build stopped after $build_limit s" >> "$dir/build.log"
+  fi
+}
+
+build_start=$SECONDS
+build_jobs=$(((parallel + ${#builds[@]} - 1) / (${#builds[@]} > 0 ? ${#builds[@]} : 1)))
+for dir in "${!builds[@]}"; do
+  throttle
+  # shellcheck disable=SC2086
+  build_one "$dir" ${builds[$dir]} &
+done
+wait
+build_time=$((SECONDS - build_start))
+
+# -----------------------------------------------------------------------------
+# Runs
+# -----------------------------------------------------------------------------
+run_one() {
+  local i=$1 log=$out/log/${names[$1]}.log rc=0 t0=$SECONDS verdict=
+  if [[ ${sims[i]} == verilator && ! -f ${dirs[i]}/ok ]]; then
+    local why
+    why=$(grep -m1 '%Error' "${dirs[i]}/build.log" || tail -n1 "${dirs[i]}/build.log")
+    verdict="fail: build failed, see ${dirs[i]}/build.log: $why"
+  elif [[ ${sims[i]} == verilator ]]; then
+    # shellcheck disable=SC2086
+    timeout --kill-after=10 "$test_limit" stdbuf -oL "${dirs[i]}/V${tops[i]}" \
+      +verilator+seed+"${seeds[i]}" +verilator+rand+reset+2 +seed="${seeds[i]}" ${pargs[i]} \
+      > "$log" 2>&1 || rc=$?
+  elif [[ -z ${SIM_RUN:-} ]]; then
+    verdict="fail: no simulator command (SIM_RUN is empty)"
+  else
+    # SIM_RUN names these five
+    local list=${lists[i]} args=${bargs[i]} top=${tops[i]} seed=${seeds[i]}
+    local plusargs="+seed=${seeds[i]} ${pargs[i]}"
+    eval "timeout --kill-after=10 $test_limit $SIM_RUN" > "$log" 2>&1 || rc=$?
+  fi
+
+  if [[ -n $verdict ]]; then
+    echo "$verdict" >> "$log"
+  elif ((rc == 124 || rc == 137)); then
+    verdict="fail: timed out after $test_limit s"
+    echo "$verdict" >> "$log"
+  elif grep -Eq "$fail_re" "$log"; then
+    verdict="fail: $(grep -Em1 "$fail_re" "$log")"
+  elif ((rc != 0)); then
+    verdict="fail: exit status $rc"
+  elif ! grep -qx 'TEST PASSED' "$log"; then
+    verdict="fail: no TEST PASSED line"
+  else
+    verdict=pass
+  fi
+  echo "$verdict ($((SECONDS - t0)) s)" > "$out/result/${names[i]}"
+}
+
+for ((i = 0; i < count; i++)); do
+  throttle
+  run_one "$i" &
+done
+wait
+
+# -----------------------------------------------------------------------------
+# Summary
+# -----------------------------------------------------------------------------
+passed=0 failed=0 known_failing=0
+for ((i = 0; i < count; i++)); do
+  result=$(cat "$out/result/${names[i]}")
+  if [[ $result == pass* ]]; then
+    passed=$((passed + 1))
+    [[ ${known[i]} == known ]] && result="$result, listed as a known issue"
+  elif [[ ${known[i]} == known ]]; then
+    known_failing=$((known_failing + 1))
+    result="known issue, $result"
+  else
+    failed=$((failed + 1))
+  fi
+  printf '%-32s %s\n' "${names[i]}" "$result"
+done
+
+echo "test: ${#builds[@]} builds in $build_time s, $count tests in $((SECONDS - start)) s, logs in $out/log"
+((known_failing == 0)) || echo "known issues: $known_failing failing"
+echo "$passed passed, $failed failed"
+((count > 0 && failed == 0))
