@@ -157,7 +157,19 @@ module lroc_ccol (
     end
   end
 
-  assign first_row_req = region_req[first_row*RCOLS+:RCOLS];
+  // The selects below read padded copies with a power-of-two number of regions,
+  // so that no index can pass the end of a vector.
+  localparam REGIONS_PAD = (1 << `LROC_REGION_W);
+
+  wire [         REGIONS_PAD-1:0] region_req_pad;
+  wire [REGIONS_PAD*RECORD_W-1:0] region_record_pad;
+  wire [ REGIONS_PAD*RDATA_W-1:0] region_rdata_pad;
+
+  assign region_req_pad    = {{(REGIONS_PAD - REGIONS) {1'b0}}, region_req};
+  assign region_record_pad = {{((REGIONS_PAD - REGIONS) * RECORD_W) {1'b0}}, region_record};
+  assign region_rdata_pad  = {{((REGIONS_PAD - REGIONS) * RDATA_W) {1'b0}}, region_rdata};
+
+  assign first_row_req = region_req_pad[first_row*RCOLS+:RCOLS];
 
   always @* begin
     first_col = {`LROC_RCOL_W{1'b0}};
@@ -168,7 +180,7 @@ module lroc_ccol (
 
   assign any_req      = |row_req;
   assign first_region = {first_row, first_col};
-  assign first_record = any_req ? region_record[first_region*RECORD_W+:RECORD_W] : RECORD_ZERO;
+  assign first_record = any_req ? region_record_pad[first_region*RECORD_W+:RECORD_W] : RECORD_ZERO;
 
   // ---------------------------------------------------------------------------
   // Drain control
@@ -326,7 +338,7 @@ module lroc_ccol (
   wire [RDATA_W-1:0] rdata_sel;
 
   // read data of the addressed region
-  assign rdata_sel = (cfg_rd & cfg_in_range) ? region_rdata[cfg_region*RDATA_W+:RDATA_W] :
+  assign rdata_sel = (cfg_rd & cfg_in_range) ? region_rdata_pad[cfg_region*RDATA_W+:RDATA_W] :
                      {RDATA_W{1'b0}};
 
   always @(posedge clk_bx) begin

@@ -71,9 +71,11 @@ module lroc_cfg #(
   assign local_wr = s_reg_wr_valid & (s_reg_addr <= `LROC_REG_CFG_LAST);
 
   function wr_hit;
+    input wr;
+    input [ADDR_W-1:0] reg_addr;
     input [ADDR_W-1:0] addr;
     begin
-      wr_hit = local_wr & (s_reg_addr == addr);
+      wr_hit = wr & (reg_addr == addr);
     end
   endfunction
 
@@ -106,7 +108,7 @@ module lroc_cfg #(
   ) u_latency (
       .clk      (clk_per),
       .rst      (rst_per),
-      .wr_en    (wr_hit(`LROC_REG_LATENCY)),
+      .wr_en    (wr_hit(local_wr, s_reg_addr, `LROC_REG_LATENCY)),
       .wr_data  (s_reg_wdata[`LROC_STAMP_W-1:0]),
       .q        (latency_q),
       .corrected(corrected[0])
@@ -118,7 +120,7 @@ module lroc_cfg #(
   ) u_window (
       .clk      (clk_per),
       .rst      (rst_per),
-      .wr_en    (wr_hit(`LROC_REG_WINDOW)),
+      .wr_en    (wr_hit(local_wr, s_reg_addr, `LROC_REG_WINDOW)),
       .wr_data  (s_reg_wdata[1:0]),
       .q        (window_q),
       .corrected(corrected[1])
@@ -130,7 +132,7 @@ module lroc_cfg #(
   ) u_mode (
       .clk      (clk_per),
       .rst      (rst_per),
-      .wr_en    (wr_hit(`LROC_REG_MODE)),
+      .wr_en    (wr_hit(local_wr, s_reg_addr, `LROC_REG_MODE)),
       .wr_data  (s_reg_wdata[0]),
       .q        (mode_q),
       .corrected(corrected[2])
@@ -142,7 +144,7 @@ module lroc_cfg #(
   ) u_timeout (
       .clk      (clk_per),
       .rst      (rst_per),
-      .wr_en    (wr_hit(`LROC_REG_TIMEOUT)),
+      .wr_en    (wr_hit(local_wr, s_reg_addr, `LROC_REG_TIMEOUT)),
       .wr_data  (s_reg_wdata),
       .q        (timeout_q),
       .corrected(corrected[3])
@@ -154,7 +156,7 @@ module lroc_cfg #(
   ) u_hit_cap (
       .clk      (clk_per),
       .rst      (rst_per),
-      .wr_en    (wr_hit(`LROC_REG_HIT_CAP)),
+      .wr_en    (wr_hit(local_wr, s_reg_addr, `LROC_REG_HIT_CAP)),
       .wr_data  (s_reg_wdata[`LROC_HITCAP_W-1:0]),
       .q        (hit_cap_q),
       .corrected(corrected[4])
@@ -166,7 +168,7 @@ module lroc_cfg #(
   ) u_pack_hold (
       .clk      (clk_per),
       .rst      (rst_per),
-      .wr_en    (wr_hit(`LROC_REG_PACK_HOLD)),
+      .wr_en    (wr_hit(local_wr, s_reg_addr, `LROC_REG_PACK_HOLD)),
       .wr_data  (s_reg_wdata[7:0]),
       .q        (pack_hold_q),
       .corrected(corrected[5])
@@ -178,7 +180,7 @@ module lroc_cfg #(
   ) u_lanes (
       .clk      (clk_per),
       .rst      (rst_per),
-      .wr_en    (wr_hit(`LROC_REG_LANES)),
+      .wr_en    (wr_hit(local_wr, s_reg_addr, `LROC_REG_LANES)),
       .wr_data  (s_reg_wdata[1:0]),
       .q        (lanes_q),
       .corrected(corrected[6])
@@ -190,7 +192,7 @@ module lroc_cfg #(
   ) u_colmask_lo (
       .clk      (clk_per),
       .rst      (rst_per),
-      .wr_en    (wr_hit(`LROC_REG_COLMASK_LO)),
+      .wr_en    (wr_hit(local_wr, s_reg_addr, `LROC_REG_COLMASK_LO)),
       .wr_data  (s_reg_wdata),
       .q        (colmask_lo_q),
       .corrected(corrected[7])
@@ -202,7 +204,7 @@ module lroc_cfg #(
   ) u_colmask_hi (
       .clk      (clk_per),
       .rst      (rst_per),
-      .wr_en    (wr_hit(`LROC_REG_COLMASK_HI)),
+      .wr_en    (wr_hit(local_wr, s_reg_addr, `LROC_REG_COLMASK_HI)),
       .wr_data  (s_reg_wdata),
       .q        (colmask_hi_q),
       .corrected(corrected[8])
@@ -214,7 +216,7 @@ module lroc_cfg #(
   ) u_orbit (
       .clk      (clk_per),
       .rst      (rst_per),
-      .wr_en    (wr_hit(`LROC_REG_ORBIT)),
+      .wr_en    (wr_hit(local_wr, s_reg_addr, `LROC_REG_ORBIT)),
       .wr_data  (s_reg_wdata[`LROC_BCNT_W-1:0]),
       .q        (orbit_q),
       .corrected(corrected[9])
@@ -226,7 +228,7 @@ module lroc_cfg #(
   ) u_inj_ctrl (
       .clk      (clk_per),
       .rst      (rst_per),
-      .wr_en    (wr_hit(`LROC_REG_INJ_CTRL)),
+      .wr_en    (wr_hit(local_wr, s_reg_addr, `LROC_REG_INJ_CTRL)),
       .wr_data  (s_reg_wdata[0]),
       .q        (inj_ctrl_q),
       .corrected(corrected[10])
@@ -239,7 +241,7 @@ module lroc_cfg #(
   ) u_inj_delay (
       .clk      (clk_per),
       .rst      (rst_per),
-      .wr_en    (wr_hit(`LROC_REG_INJ_DELAY)),
+      .wr_en    (wr_hit(local_wr, s_reg_addr, `LROC_REG_INJ_DELAY)),
       .wr_data  ({s_reg_wdata[15:12], s_reg_wdata[8:0]}),
       .q        (inj_delay_q),
       .corrected(corrected[11])
@@ -251,7 +253,7 @@ module lroc_cfg #(
   ) u_inj_width (
       .clk      (clk_per),
       .rst      (rst_per),
-      .wr_en    (wr_hit(`LROC_REG_INJ_WIDTH)),
+      .wr_en    (wr_hit(local_wr, s_reg_addr, `LROC_REG_INJ_WIDTH)),
       .wr_data  (s_reg_wdata[7:0]),
       .q        (inj_width_q),
       .corrected(corrected[12])
@@ -263,7 +265,7 @@ module lroc_cfg #(
   ) u_mon_interval (
       .clk      (clk_per),
       .rst      (rst_per),
-      .wr_en    (wr_hit(`LROC_REG_MON_INTERVAL)),
+      .wr_en    (wr_hit(local_wr, s_reg_addr, `LROC_REG_MON_INTERVAL)),
       .wr_data  (s_reg_wdata),
       .q        (mon_interval_q),
       .corrected(corrected[13])
@@ -275,7 +277,7 @@ module lroc_cfg #(
   ) u_dsy_interval (
       .clk      (clk_per),
       .rst      (rst_per),
-      .wr_en    (wr_hit(`LROC_REG_DSY_INTERVAL)),
+      .wr_en    (wr_hit(local_wr, s_reg_addr, `LROC_REG_DSY_INTERVAL)),
       .wr_data  (s_reg_wdata),
       .q        (dsy_interval_q),
       .corrected(corrected[14])
@@ -287,7 +289,7 @@ module lroc_cfg #(
   ) u_pix_addr (
       .clk      (clk_per),
       .rst      (rst_per),
-      .wr_en    (wr_hit(`LROC_REG_PIX_ADDR)),
+      .wr_en    (wr_hit(local_wr, s_reg_addr, `LROC_REG_PIX_ADDR)),
       .wr_data  (s_reg_wdata),
       .q        (pix_addr_q),
       .corrected(corrected[15])
@@ -299,7 +301,7 @@ module lroc_cfg #(
   ) u_pix_data (
       .clk      (clk_per),
       .rst      (rst_per),
-      .wr_en    (wr_hit(`LROC_REG_PIX_DATA)),
+      .wr_en    (wr_hit(local_wr, s_reg_addr, `LROC_REG_PIX_DATA)),
       .wr_data  (s_reg_wdata[`LROC_PIXCFG_W-1:0]),
       .q        (pix_data_q),
       .corrected(corrected[16])
@@ -311,7 +313,7 @@ module lroc_cfg #(
   ) u_pix_cmd (
       .clk      (clk_per),
       .rst      (rst_per),
-      .wr_en    (wr_hit(`LROC_REG_PIX_CMD)),
+      .wr_en    (wr_hit(local_wr, s_reg_addr, `LROC_REG_PIX_CMD)),
       .wr_data  (s_reg_wdata[OP_W-1:0]),
       .q        (pix_cmd_q),
       .corrected(corrected[17])
@@ -344,8 +346,8 @@ module lroc_cfg #(
   assign cfg_mon_interval = mon_interval_q;
   assign cfg_dsy_interval = dsy_interval_q;
 
-  assign latency_written  = wr_hit(`LROC_REG_LATENCY);
-  assign orbit_written    = wr_hit(`LROC_REG_ORBIT);
+  assign latency_written  = wr_hit(local_wr, s_reg_addr, `LROC_REG_LATENCY);
+  assign orbit_written    = wr_hit(local_wr, s_reg_addr, `LROC_REG_ORBIT);
 
   reg correction_reg;
 
@@ -465,7 +467,7 @@ module lroc_cfg #(
   wire                    pix_busy;
   wire                    stamp_take;
 
-  assign pix_cmd_written = wr_hit(`LROC_REG_PIX_CMD);
+  assign pix_cmd_written = wr_hit(local_wr, s_reg_addr, `LROC_REG_PIX_CMD);
   assign pix_op_valid    = (s_reg_wdata[OP_W-1:0] >= `LROC_CFG_WR_PIXEL) &
                            (s_reg_wdata[OP_W-1:0] <= `LROC_CFG_RD_STAMP);
 
