@@ -28,6 +28,7 @@ SLANG_LINT     = slang --quiet --std 1364-2005 -Wextra -Wconversion -Wpedantic \
                  -Werror --error-limit 0
 
 include tools/tools.mk
+include dv/mutants/mutants.mk
 
 export NPROC
 
@@ -44,6 +45,7 @@ ci:
 	  $(MAKE) -j$(NPROC) -Otarget $$stage || status=1; \
 	  echo "$$stage: $$((SECONDS - start)) s"; \
 	done; \
+	$(MAKE) mutants || status=1; \
 	$(MAKE) test || status=1; \
 	exit $$status
 
