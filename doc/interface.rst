@@ -142,7 +142,8 @@ Bits      Field       Meaning
 0         parity_low  Makes the number of ones in bits 7:2 and bit 0 odd
 ========= =========== ===================================================================
 
-A frame with a wrong parity bit or an unknown code is a bad frame. The sync frame is ``0xF69A``.
+A frame with a wrong parity bit or an unknown code is a bad frame. The sync frame is ``0xF69A``,
+and any other frame with code 0xF is a bad frame.
 Sync frames also fill every frame slot in which the controller has nothing to send.
 
 4.2 Alignment and lock
@@ -328,7 +329,8 @@ order.
 
 A slot that is Tagged and not queued for ``TIMEOUT`` crossings (counted from the crossing it became
 Tagged) enters Dropping. Its tag is dropped in the matrix and it becomes Free in the crossing after the
-regions evaluate the drop. The timeout is counted. ``TIMEOUT = 0`` disables it. When a read request and
+regions evaluate the drop. The timeout is counted. ``TIMEOUT = 0`` disables it, and a slot that became Tagged
+while it was 0 never times out. When a read request and
 the timeout meet on one slot in one crossing, the request wins.
 
 5.8 Clear
@@ -516,7 +518,8 @@ order written, so a data block starts with 0 then 1. Only data blocks count for 
 ``LANES`` selects one to four active lanes (lanes 0 to ``LANES``). Data blocks are dealt round-robin to
 the active lanes, block ``k`` to lane ``k mod n``, counted from reset or from the last change of
 ``LANES``. A receiver merges them in the same order. A lane with nothing to send sends idle blocks.
-Inactive lanes send zero words. ``LANES`` should be written only while no event is in the trigger
+Inactive lanes send zero words. A lane that is
+switched on again starts like a lane after reset, with its scrambler state all ones. ``LANES`` should be written only while no event is in the trigger
 table.
 
 7.4 Service blocks
@@ -550,7 +553,10 @@ cancelled.
 An injection command taking effect in crossing ``D`` starts the injection pulse in crossing
 ``P = D + 1 + INJ_DELAY.coarse``, at phase ``INJ_DELAY.fine`` of that crossing, for ``INJ_WIDTH``
 ``clk_per`` cycles. ``inj_o`` of every pixel with its injection enable set carries the pulse. With
-``INJ_CTRL[0]`` set, an automatic trigger for crossing ``P + L`` follows (section 5.11).
+``INJ_CTRL[0]`` set, an automatic trigger for crossing ``P + L`` follows (section 5.11). The settings are
+taken when the command takes effect, and an injection command during a running sequence is ignored.
+``INJ_WIDTH = 0`` gives no pulse but still releases the automatic trigger, and a fine phase above 9 acts
+as 9.
 
 8.3 Stamps and desync
 ---------------------
@@ -615,7 +621,8 @@ Address Name             Access Reset    Fields
                                          1:0 pixel in region
 0x11    PIX_DATA         RW     0        6:2 trim, 1 injection enable, 0 mask
 0x12    PIX_CMD          RW     0        2:0 access: 1 write pixel, 2 write core column,
-                                         3 write matrix, 4 read pixel, 5 read region stamp
+                                         3 write matrix, 4 read pixel, 5 read region stamp,
+                                         other values start no access
 0x13    PIX_RDATA        RO     0        Result of the last read access
 0x20    CNT_FRAMES       RO     0        Dropped frames
 0x21    CNT_LOST         RO     0        Lost triggers
