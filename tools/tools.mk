@@ -20,8 +20,10 @@ SYN_LINT = gatesyn lint --top $(TOP) --rules chip --no-latches \
 # -----------------------------------------------------------------------------
 # One call compiles and runs a test. The test runner sets list, args, top, seed
 # and plusargs before it expands SIM_RUN, and SIM_FAIL_RE matches the lines that
-# $error, $fatal and failed assertions leave in the log.
-SIM_RUN     = poppy sim -f $$list $$args --top $$top --seed $$seed $$plusargs
+# $error, $fatal and failed assertions leave in the log. Every test starts from
+# random register values drawn from its seed.
+SIM_RUN     = poppy sim -f $$list $$args --top $$top --seed $$seed \
+              --two-state=random:$$seed --two-state-module $$top $$plusargs
 SIM_FAIL_RE = ^(ERROR|FATAL):
 
 export SIM_RUN SIM_FAIL_RE
