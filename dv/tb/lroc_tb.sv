@@ -1,0 +1,182 @@
+// =============================================================================
+// lroc_tb.sv : top-level testbench with clock and pin drivers
+// =============================================================================
+`timescale 1ns / 1ps
+`include "lroc_defs.vh"
+
+module lroc_tb;
+  import lroc_tb_pkg::*;
+
+  parameter int N_COL = `LROC_NCOL_CHIP;
+  localparam int PIXELS = N_COL * `LROC_PIX_PER_COL;
+
+  // ---------------------------------------------------------------------------
+  // Pins
+  // ---------------------------------------------------------------------------
+  logic                                   clk_per;
+  logic                                   clk_bx;
+  logic                                   rst_per_n;
+  logic                                   rst_bx_n;
+  logic [                            3:0] cmd_i;
+  logic [                     PIXELS-1:0] disc_i;
+  wire  [                     PIXELS-1:0] inj_o;
+  wire  [      PIXELS*`LROC_TRIM_W-1:0] trim_o;
+  wire  [`LROC_LANES*`LROC_LANE_W-1:0] lane_o;
+  wire                                    busy_o;
+
+  lroc_top #(
+      .N_COL(N_COL)
+  ) dut (
+      .clk_per  (clk_per),
+      .clk_bx   (clk_bx),
+      .rst_per_n(rst_per_n),
+      .rst_bx_n (rst_bx_n),
+      .cmd_i    (cmd_i),
+      .disc_i   (disc_i),
+      .inj_o    (inj_o),
+      .trim_o   (trim_o),
+      .lane_o   (lane_o),
+      .busy_o   (busy_o)
+  );
+
+  // ---------------------------------------------------------------------------
+  // PLL model
+  // ---------------------------------------------------------------------------
+  // Both clocks change in one process and one time step, so no derived-clock
+  // delta race can separate their rising edges.
+  int phase;
+
+  initial begin
+    clk_per = 1'b0;
+    clk_bx  = 1'b0;
+    phase   = 0;
+    forever begin
+      #1.25;
+      clk_per = 1'b1;
+      if (phase == 0) clk_bx = 1'b1;
+      else if (phase == 5) clk_bx = 1'b0;
+      phase = (phase == `LROC_PHASES - 1) ? 0 : phase + 1;
+      #1.25;
+      clk_per = 1'b0;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Test sequencer
+  // ---------------------------------------------------------------------------
+  lroc_env         env;
+  lroc_test        test;
+  lroc_disc_change changes[$];
+  int              crossing;
+  real             wall_start;
+  string           test_name;
+
+  // Elapsed wall time from the system uptime, where the host provides it.
+  function automatic real wall_seconds();
+    real value;
+    int  fd;
+    value = -1.0;
+    fd    = $fopen("/proc/uptime", "r");
+    if (fd != 0) begin
+      void'($fscanf(fd, "%f", value));
+      $fclose(fd);
+    end
+    return value;
+  endfunction
+
+  task automatic finish_test();
+    real wall;
+    if (!test.no_dut) env.sb.final_check();
+    wall = (wall_start < 0.0) ? 0.0 : wall_seconds() - wall_start;
+    if (env != null) begin
+      $display("FIGURE first_block_max=%0d trailer_max=%0d", env.sb.first_block_max,
+               env.sb.trailer_max);
+      $display("FIGURES first_block_idle_max=%0d events=%0d hits=%0d register_reads=%0d",
+               env.sb.first_idle_max, env.sb.events_checked, env.sb.hits_checked,
+               env.sb.reads_checked);
+    end
+    $display("RUN test=%s n_col=%0d crossings=%0d wall_s=%0.2f crossings_per_s=%0.1f", test_name,
+             N_COL, crossing + 1, wall, (wall > 0.0) ? real'(crossing + 1) / wall : 0.0);
+    if (lroc_report::errors == 0) begin
+      $display("TEST PASSED");
+      $finish;
+    end else begin
+      $display("TEST FAILED (%0d errors)", lroc_report::errors);
+      $fatal(1, "test %s failed", test_name);
+    end
+  endtask
+
+  initial begin
+    int unsigned seed;
+    seed = 1;
+    if (!$value$plusargs("TEST=%s", test_name)) test_name = "smoke";
+    void'($value$plusargs("SEED=%d", seed));
+    void'($value$plusargs("VERBOSE=%d", lroc_report::verbosity));
+    rst_per_n = 1'b0;
+    rst_bx_n  = 1'b0;
+    cmd_i     = 4'h0;
+    // The full matrix is wider than the replication warning limit.
+    // verilator lint_off WIDTHCONCAT
+    disc_i    = '0;
+    // verilator lint_on WIDTHCONCAT
+    crossing  = -1;
+    test      = lroc_tests::create(test_name);
+    if (test == null) begin
+      $display("TEST FAILED (unknown test %s)", test_name);
+      $fatal(1, "unknown test %s", test_name);
+    end
+    env      = new(N_COL, seed);
+    test.env = env;
+    void'($value$plusargs("OFFSET=%d", env.ctrl.bit_offset));
+    $display("test %s, seed %0d, %0d core columns, frame bit offset %0d", test_name, seed, N_COL,
+             env.ctrl.bit_offset);
+    wall_start = wall_seconds();
+    test.build();
+    if (test.no_dut) finish_test();
+
+    forever begin
+      @(posedge clk_bx);
+      crossing++;
+      env.begin_crossing(crossing);
+      test.on_crossing(crossing);
+      cmd_i     <= env.cmd_bits;
+      rst_per_n <= env.rst_per_n;
+      rst_bx_n  <= env.rst_bx_n;
+
+      // middle of the crossing, away from every clock edge
+      #13.125;
+      changes.delete();
+      env.mid_crossing(crossing, lane_o, busy_o, changes);
+      foreach (changes[k]) disc_i[changes[k].pixel] = changes[k].value;
+      foreach (env.trim_probes[k])
+        env.check_trim(crossing, env.trim_probes[k],
+                       int'(trim_o[`LROC_TRIM_W*env.trim_probes[k]+:`LROC_TRIM_W]));
+      if (test.finished(crossing)) finish_test();
+      if (crossing >= test.budget) begin
+        lroc_report::error($sformatf("watchdog: test ran past its budget of %0d crossings",
+                                     test.budget));
+        finish_test();
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Front-end response to injection strobes
+  // ---------------------------------------------------------------------------
+  logic [PIXELS-1:0] inj_prev;
+
+  // verilator lint_off WIDTHCONCAT
+  initial inj_prev = '0;
+  // verilator lint_on WIDTHCONCAT
+
+  always @(inj_o) begin
+    if (!$isunknown(inj_o)) begin
+      for (int p = 0; p < PIXELS; p++) begin
+        if (inj_o[p] && !inj_prev[p] && env != null) begin
+          if (env.sensor.inject(p, crossing) != null) disc_i[p] = 1'b1;
+        end
+      end
+      inj_prev = inj_o;
+    end
+  end
+endmodule

@@ -1,0 +1,298 @@
+// =============================================================================
+// lroc_tb_lane.svh : scrambler, gearbox, block lock and lane merge
+// =============================================================================
+
+// -----------------------------------------------------------------------------
+// Blocks
+// -----------------------------------------------------------------------------
+class lroc_block;
+  int        lane;
+  bit [ 1:0] header;
+  bit [63:0] payload;
+  int        crossing;
+  int        number;
+
+  function bit is_data();
+    return header == `LROC_SYNC_DATA;
+  endfunction
+
+  function bit [7:0] block_type();
+    return payload[63:56];
+  endfunction
+endclass
+
+// -----------------------------------------------------------------------------
+// Self-synchronous scrambler x^58 + x^39 + 1 (section 7.2)
+// -----------------------------------------------------------------------------
+// state[0] is the last scrambled bit, so state[38] and state[57] lie 39 and 58
+// bits back.
+class lroc_scrambler;
+  bit [57:0] state;
+
+  function new();
+    state = `LROC_SCR_SEED;
+  endfunction
+
+  function bit [63:0] scramble(bit [63:0] data);
+    bit [63:0] out;
+    for (int i = 63; i >= 0; i--) begin
+      out[i] = data[i] ^ state[`LROC_SCR_TAP_A] ^ state[`LROC_SCR_TAP_B];
+      state  = {state[56:0], out[i]};
+    end
+    return out;
+  endfunction
+
+  function bit [63:0] descramble(bit [63:0] line);
+    bit [63:0] out;
+    for (int i = 63; i >= 0; i--) begin
+      out[i] = line[i] ^ state[`LROC_SCR_TAP_A] ^ state[`LROC_SCR_TAP_B];
+      state  = {state[56:0], line[i]};
+    end
+    return out;
+  endfunction
+endclass
+
+// -----------------------------------------------------------------------------
+// Transmit gearbox, used by the self-test only
+// -----------------------------------------------------------------------------
+class lroc_lane_tx;
+  bit            stream[$];
+  lroc_scrambler scrambler;
+
+  function new();
+    scrambler = new;
+  endfunction
+
+  function void send(bit [1:0] header, bit [63:0] payload);
+    bit [63:0] line;
+    line = scrambler.scramble(payload);
+    stream.push_back(header[1]);
+    stream.push_back(header[0]);
+    for (int i = 63; i >= 0; i--) stream.push_back(line[i]);
+  endfunction
+
+  function void send_idle();
+    send(`LROC_SYNC_CTRL, {`LROC_BT_IDLE, 56'd0});
+  endfunction
+
+  function bit [31:0] word();
+    bit [31:0] w;
+    while (stream.size() < 32) send_idle();
+    for (int i = 31; i >= 0; i--) w[i] = stream.pop_front();
+    return w;
+  endfunction
+endclass
+
+// -----------------------------------------------------------------------------
+// Lane receiver: gearbox, block lock and descrambler
+// -----------------------------------------------------------------------------
+class lroc_lane_rx;
+  int            lane;
+  bit            buffer[$];
+  longint        base_bit       = 0;
+  longint        total_bits     = 0;
+  int            start_crossing = -1;
+  bit            locked         = 1'b0;
+  lroc_scrambler descrambler;
+  int            lock_blocks    = 24;
+  longint        last_scan      = -1000;
+  int            block_count    = 0;
+  int            lock_count     = 0;
+  int            lock_losses    = 0;
+  bit            restart_allowed = 1'b0;
+  lroc_block     out[$];
+
+  function new(int lane);
+    this.lane   = lane;
+    descrambler = new;
+  endfunction
+
+  function int crossing_of(longint bit_index);
+    return start_crossing + int'(bit_index / 32);
+  endfunction
+
+  function void push_word(int crossing, bit [31:0] w);
+    if (start_crossing < 0) start_crossing = crossing;
+    else if (crossing_of(total_bits) != crossing)
+      lroc_report::error($sformatf("lane %0d receiver missed a word", lane));
+    for (int i = 31; i >= 0; i--) buffer.push_back(w[i]);
+    total_bits += 32;
+    if (!locked) search();
+    if (locked) extract();
+  endfunction
+
+  function bit header_ok(int position);
+    return buffer[position] != buffer[position+1];
+  endfunction
+
+  // Lock once lock_blocks valid headers follow each other at one alignment,
+  // then decode back to the first of them, so no block is lost to the search.
+  function void search();
+    int best_start;
+    best_start = -1;
+    if (total_bits - last_scan < 66) return;
+    last_scan = total_bits;
+    for (int offset = 0; offset < 66; offset++) begin
+      int last;
+      int run;
+      int position;
+      if (offset + 66 > buffer.size()) break;
+      last     = (buffer.size() - offset) / 66 - 1;
+      run      = 0;
+      position = offset + 66 * last;
+      while (position >= 0 && header_ok(position)) begin
+        run++;
+        position -= 66;
+      end
+      if (run >= lock_blocks) begin
+        if (best_start >= 0) begin
+          lroc_report::error($sformatf("lane %0d: two block alignments look valid", lane));
+        end
+        best_start = position + 66;
+      end
+    end
+    if (best_start < 0) begin
+      // keep the search window bounded while the lane sends zeros
+      while (buffer.size() > 66 * (lock_blocks + 8)) begin
+        void'(buffer.pop_front());
+        base_bit++;
+      end
+      return;
+    end
+    for (int k = 0; k < best_start; k++) void'(buffer.pop_front());
+    base_bit += best_start;
+    locked = 1'b1;
+    lock_count++;
+    descrambler = new;
+    lroc_report::debug($sformatf("lane %0d locked, first block at crossing %0d bit %0d", lane,
+                                 crossing_of(base_bit), base_bit % 32));
+    if (base_bit % 32 != 0)
+      lroc_report::error($sformatf(
+          "lane %0d: first block after the zero words does not start a word (bit %0d)", lane,
+          base_bit % 32));
+  endfunction
+
+  function void extract();
+    while (locked && buffer.size() >= 66) begin
+      lroc_block block;
+      bit [63:0] line;
+      if (!header_ok(0)) begin
+        lock_losses++;
+        if (!restart_allowed)
+          lroc_report::error($sformatf("lane %0d: invalid sync header at crossing %0d, lock lost",
+                                       lane, crossing_of(base_bit)));
+        locked    = 1'b0;
+        last_scan = -1000;
+        return;
+      end
+      block          = new;
+      block.lane     = lane;
+      block.header   = {buffer[0], buffer[1]};
+      block.crossing = crossing_of(base_bit);
+      block.number   = block_count++;
+      for (int i = 0; i < 64; i++) line[63-i] = buffer[2+i];
+      block.payload = descrambler.descramble(line);
+      for (int k = 0; k < 66; k++) void'(buffer.pop_front());
+      base_bit += 66;
+      out.push_back(block);
+    end
+  endfunction
+endclass
+
+// -----------------------------------------------------------------------------
+// Lane merge (section 7.3) and service blocks (section 7.4)
+// -----------------------------------------------------------------------------
+class lroc_service_block;
+  bit [ 7:0] block_type;
+  int        address;
+  int        data;
+  int        status;
+  int        bunch;
+  int        crossing;
+  int        lane;
+endclass
+
+class lroc_block_list;
+  lroc_block items[$];
+endclass
+
+class lroc_lane_merge;
+  int                n_active = 1;
+  lroc_block_list    per_lane[4];
+  longint            next_k   = 0;
+  lroc_block         merged[$];
+  lroc_service_block services[$];
+  int                idle_blocks = 0;
+  int                data_blocks = 0;
+  int                service_history[$];
+
+  function new();
+    foreach (per_lane[k]) per_lane[k] = new;
+  endfunction
+
+  function void restart(int n);
+    n_active = n;
+    next_k   = 0;
+    foreach (per_lane[k]) per_lane[k].items.delete();
+  endfunction
+
+  function void take(lroc_block block);
+    if (block.is_data()) begin
+      if (block.lane >= n_active)
+        lroc_report::error($sformatf("data block on inactive lane %0d", block.lane));
+      per_lane[block.lane].items.push_back(block);
+      data_blocks++;
+      if (block.lane == 0) note_lane0(1'b0);
+    end else begin
+      case (block.block_type())
+        `LROC_BT_IDLE: begin
+          idle_blocks++;
+          if (block.payload[55:0] != 0)
+            lroc_report::error($sformatf("idle block on lane %0d carries %h", block.lane,
+                                         block.payload));
+          if (block.lane == 0) note_lane0(1'b0);
+        end
+        `LROC_BT_REGISTER, `LROC_BT_MONITOR: begin
+          lroc_service_block service;
+          service            = new;
+          service.block_type = block.block_type();
+          service.crossing   = block.crossing;
+          service.lane       = block.lane;
+          if (block.lane != 0)
+            lroc_report::error($sformatf("service block on lane %0d", block.lane));
+          if (block.block_type() == `LROC_BT_REGISTER) begin
+            service.address = block.payload[55:48];
+            service.data    = block.payload[47:32];
+            if (block.payload[31:0] != 0) lroc_report::error("register block low bits not zero");
+          end else begin
+            service.status  = block.payload[55:40];
+            service.bunch   = block.payload[39:28];
+            service.address = block.payload[27:20];
+            service.data    = block.payload[19:4];
+            if (block.payload[3:0] != 0) lroc_report::error("monitoring block low bits not zero");
+          end
+          if (block.lane == 0) note_lane0(1'b1);
+          services.push_back(service);
+        end
+        default:
+          lroc_report::error($sformatf("control block of unknown type %h on lane %0d",
+                                       block.block_type(), block.lane));
+      endcase
+    end
+    while (per_lane[int'(next_k % n_active)].items.size() > 0) begin
+      merged.push_back(per_lane[int'(next_k % n_active)].items.pop_front());
+      next_k++;
+    end
+  endfunction
+
+  // At most one service block in any eight blocks of lane 0.
+  function void note_lane0(bit service);
+    if (service) begin
+      foreach (service_history[k])
+        if (service_history[k])
+          lroc_report::error("lane 0 sent a service block within seven blocks of another");
+    end
+    service_history.push_back(service);
+    if (service_history.size() > 7) void'(service_history.pop_front());
+  endfunction
+endclass

@@ -1,0 +1,1098 @@
+// =============================================================================
+// lroc_tb_model.svh : transaction-level reference model of the chip
+// =============================================================================
+
+typedef class lroc_trigger;
+
+// -----------------------------------------------------------------------------
+// Timing figures of the specification
+// -----------------------------------------------------------------------------
+localparam int LROC_RELEASE_DELAY = 5;   // trigger for t released in t + 5
+localparam int LROC_CMD_EFFECT    = 5;   // command of frame F takes effect in F + 5
+localparam int LROC_TAGBUS_DELAY  = 6;   // tag-bus word of t, offset k, evaluated in t + 6 + k
+localparam int LROC_UNSEL_FREE    = 5;   // unselected hit of h frees for hits of h + L + 5
+localparam int LROC_MARKER_GAP    = 2;   // next drain two crossings after the last end marker
+// Allowances where the specification gives no exact crossing
+localparam int LROC_DROP_SLACK    = 4;   // a drop reaching the regions
+localparam int LROC_CFG_BAND      = 3;   // trim_o following a configuration write
+localparam int LROC_COUNT_DELAY   = 8;   // a counted event shows in a register read
+
+// entry states seen by an allocation
+localparam int LROC_OCC_FREE      = 0;
+localparam int LROC_OCC_BUSY      = 1;
+localparam int LROC_OCC_UNSURE    = 2;
+
+// -----------------------------------------------------------------------------
+// Region hit as predicted
+// -----------------------------------------------------------------------------
+class lroc_rhit;
+  int          h;
+  int          region;
+  int          ccol;
+  int          rrow;
+  int          rcol;
+  bit    [3:0] map;
+  lroc_pulse   pulse[4];
+  int          latency;
+  int          entry    = -1;
+  bit          stored   = 1'b0;
+  lroc_trigger owner;
+  int          offset   = 0;
+  bit          dropped  = 1'b0;
+  // hit crossing from which the entry is free again, once it is known
+  int          free_lo  = 32'h3FFF_FFFF;
+  int          free_hi  = 32'h3FFF_FFFF;
+endclass
+
+class lroc_rhit_list;
+  lroc_rhit items[$];
+endclass
+
+class lroc_region_state;
+  lroc_rhit entry[`LROC_ENTRIES];
+endclass
+
+// -----------------------------------------------------------------------------
+// Counter with the crossings of its increments
+// -----------------------------------------------------------------------------
+class lroc_counter;
+  int possible[$];
+  int certain[$];
+
+  // counted in a crossing from first to last; the read sees it after a delay
+  function void add(int first, int last = -1);
+    possible.push_back(first);
+    certain.push_back(((last < 0) ? first : last) + LROC_COUNT_DELAY);
+  endfunction
+
+  function void clear(int crossing);
+    possible.delete();
+    certain.delete();
+  endfunction
+
+  // value certainly reached and value possibly reached by a read at crossing n
+  function void range(int n, output int lo, output int hi);
+    lo = 0;
+    hi = 0;
+    foreach (possible[k]) begin
+      if (certain[k] <= n) lo++;
+      if (possible[k] <= n) hi++;
+    end
+    if (lo > 16'hFFFF) lo = 16'hFFFF;
+    if (hi > 16'hFFFF) hi = 16'hFFFF;
+  endfunction
+
+  function int total();
+    return possible.size();
+  endfunction
+endclass
+
+// -----------------------------------------------------------------------------
+// Trigger and its event
+// -----------------------------------------------------------------------------
+class lroc_trigger;
+  int               id;
+  int               t;
+  int               frame_first;
+  int               frame_last;
+  int               frame_tag;
+  lroc_sent_trigger sent;
+  bit               confirmed   = 1'b0;
+  bit               released    = 1'b0;
+  bit               accepted    = 1'b0;
+  bit               lost        = 1'b0;
+  bit               injection   = 1'b0;
+  int               tag         = -1;
+  longint           evcnt;
+  int               bcnt        = -1;
+  int               latency;
+  int               window;
+  int               weff;
+  bit        [ 5:0] hflags      = 0;
+  bit        [ 5:0] hflags_free = 0;
+  int               complete    = -1;
+  int               drain_start = -1;
+  bit               is_complete = 1'b0;
+  bit               queued      = 1'b0;
+  int               queued_at   = -1;
+  int               state       = `LROC_SLOT_FREE;
+  int               tagged_at   = -1;
+  bit               dropped     = 1'b0;
+  lroc_rhit         hits[$];
+  int               hit_cap;
+  // relaxed expectations around a matrix reset
+  bit               mreset      = 1'b0;
+  bit               mreset_free = 1'b0;
+  bit               hits_prefix = 1'b0;
+  bit               received    = 1'b0;
+  int               received_at = -1;
+  bit               may_vanish  = 1'b0;
+endclass
+
+// -----------------------------------------------------------------------------
+// Expected register read
+// -----------------------------------------------------------------------------
+class lroc_reg_expect;
+  int address;
+  int lo;
+  int hi;
+  int mask;
+  int crossing;
+  bit may_drop;
+endclass
+
+// -----------------------------------------------------------------------------
+// Model
+// -----------------------------------------------------------------------------
+class lroc_model;
+  int                n_col;
+
+  // registers and configuration
+  int                regs[int];
+  int                pix_cfg[int];
+  int                pix_cfg_time[int];
+  int                pix_mask_prev[int];
+  int                ccol_cfg[int];
+  int                ccol_cfg_time[int];
+  int                matrix_cfg      = 7'h40;
+  int                matrix_cfg_time = -1000000;
+  int                colmask_time    = -1000000;
+  int                colmask_prev    = 0;
+  int                pix_rdata       = 0;
+  bit                pix_rdata_known = 1'b1;
+  int                lanes_changed   = -1;
+
+  // counters of the periphery
+  lroc_counter       cnt[int];
+  int                tag_counter     = 0;
+  longint            event_counter   = 0;
+  int                ecr_at          = -1;
+  bit                ecr_pending     = 1'b0;
+  int                bcr_crossing    = -1;
+  int                orbit_written   = 1'b1;
+  bit                bunch_error     = 1'b0;
+  bit                lost_pending    = 1'b0;
+
+  // resets
+  int                stamps_valid    = 0;
+  int                latency_write   = -1000000;
+  int                per_reset_from  = -1;
+  int                bx_reset_from   = -1;
+  int                bx_reset_until  = -1;
+  bit                in_per_reset    = 1'b0;
+  bit                in_bx_reset     = 1'b0;
+
+  // triggers
+  int                next_id         = 0;
+  lroc_trigger       announced[int];
+  lroc_trigger       release_at[int];
+  lroc_trigger       slots[`LROC_TAGS];
+  lroc_trigger       last_released;
+  lroc_trigger       pending[$];
+  lroc_trigger       emit_queue[$];
+  lroc_trigger       all_triggers[$];
+  lroc_trigger       request_queue[$];
+
+  // matrix
+  lroc_region_state  regions[int];
+  lroc_rhit_list     by_crossing[int];
+  int                last_marker     = -1000;
+  int                drain_slack     = 0;
+  int                hits_seen       = 0;
+  int                hits_lost       = 0;
+  int                hits_masked     = 0;
+
+  // register reads
+  lroc_reg_expect    reg_reads[$];
+
+  // scheduled effects
+  lroc_frame_event   effects[int][$];
+  int                lost_triggers   = 0;
+
+  function new(int n_col);
+    this.n_col = n_col;
+    for (int a = 8'h20; a <= 8'h2B; a++) cnt[a] = new;
+    for (int c = 0; c < 32; c++) cnt[`LROC_REG_CNT_LOSS0 + c] = new;
+    reset_registers();
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Registers
+  // ---------------------------------------------------------------------------
+  function void reset_registers();
+    regs.delete();
+    regs[`LROC_REG_LATENCY]      = 400;
+    regs[`LROC_REG_WINDOW]       = 0;
+    regs[`LROC_REG_MODE]         = 0;
+    regs[`LROC_REG_TIMEOUT]      = 4000;
+    regs[`LROC_REG_HIT_CAP]      = 1023;
+    regs[`LROC_REG_PACK_HOLD]    = 20;
+    regs[`LROC_REG_LANES]        = 0;
+    regs[`LROC_REG_COLMASK_LO]   = 0;
+    regs[`LROC_REG_COLMASK_HI]   = 0;
+    regs[`LROC_REG_ORBIT]        = 3564;
+    regs[`LROC_REG_INJ_CTRL]     = 0;
+    regs[`LROC_REG_INJ_DELAY]    = 0;
+    regs[`LROC_REG_INJ_WIDTH]    = 0;
+    regs[`LROC_REG_MON_INTERVAL] = 0;
+    regs[`LROC_REG_DSY_INTERVAL] = 64;
+    regs[`LROC_REG_PIX_ADDR]     = 0;
+    regs[`LROC_REG_PIX_DATA]     = 0;
+    regs[`LROC_REG_PIX_CMD]      = 0;
+  endfunction
+
+  static function int reg_mask(int address);
+    case (address)
+      `LROC_REG_LATENCY:      return 16'h01FF;
+      `LROC_REG_WINDOW:       return 16'h0003;
+      `LROC_REG_MODE:         return 16'h0001;
+      `LROC_REG_TIMEOUT:      return 16'hFFFF;
+      `LROC_REG_HIT_CAP:      return 16'h03FF;
+      `LROC_REG_PACK_HOLD:    return 16'h00FF;
+      `LROC_REG_LANES:        return 16'h0003;
+      `LROC_REG_COLMASK_LO:   return 16'hFFFF;
+      `LROC_REG_COLMASK_HI:   return 16'hFFFF;
+      `LROC_REG_ORBIT:        return 16'h0FFF;
+      `LROC_REG_INJ_CTRL:     return 16'h0001;
+      `LROC_REG_INJ_DELAY:    return 16'hF1FF;
+      `LROC_REG_INJ_WIDTH:    return 16'h00FF;
+      `LROC_REG_MON_INTERVAL: return 16'hFFFF;
+      `LROC_REG_DSY_INTERVAL: return 16'hFFFF;
+      `LROC_REG_PIX_ADDR:     return 16'hFFFF;
+      `LROC_REG_PIX_DATA:     return 16'h007F;
+      `LROC_REG_PIX_CMD:      return 16'h0007;
+      default:                return 0;
+    endcase
+  endfunction
+
+  function int latency();
+    return regs[`LROC_REG_LATENCY];
+  endfunction
+
+  function int window();
+    return regs[`LROC_REG_WINDOW] + 1;
+  endfunction
+
+  function bit request_mode();
+    return regs[`LROC_REG_MODE][0];
+  endfunction
+
+  function int active_lanes();
+    return regs[`LROC_REG_LANES] + 1;
+  endfunction
+
+  function bit column_masked(int ccol);
+    int mask;
+    mask = {regs[`LROC_REG_COLMASK_HI][15:0], regs[`LROC_REG_COLMASK_LO][15:0]};
+    return mask[ccol];
+  endfunction
+
+  // A COLMASK write taking effect in D applies to hits of D - 1 and later
+  // (section 8.4), so a hit looks one crossing ahead at decoded writes.
+  function bit column_masked_for_hit(int ccol, int h);
+    int lo;
+    int hi;
+    lo = regs[`LROC_REG_COLMASK_LO];
+    hi = regs[`LROC_REG_COLMASK_HI];
+    if (effects.exists(h + 1)) begin
+      lroc_frame_event list[$];
+      list = effects[h+1];
+      foreach (list[k]) begin
+        if (list[k].kind != "write_done") continue;
+        if (list[k].address == `LROC_REG_COLMASK_LO) lo = list[k].data;
+        if (list[k].address == `LROC_REG_COLMASK_HI) hi = list[k].data;
+      end
+    end
+    return (ccol < 16) ? lo[ccol] : hi[ccol-16];
+  endfunction
+
+  function int bunch(int crossing);
+    if (bcr_crossing < 0) return -1;
+    return mod_pos(crossing - bcr_crossing, regs[`LROC_REG_ORBIT] & 12'hFFF);
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Pixel configuration (section 8.4)
+  // ---------------------------------------------------------------------------
+  function int pixel_cfg(int pixel);
+    int value;
+    int time_of;
+    int cc;
+    value   = matrix_cfg;
+    time_of = matrix_cfg_time;
+    cc      = lroc_geom::ccol(pixel);
+    if (ccol_cfg.exists(cc) && ccol_cfg_time[cc] > time_of) begin
+      value   = ccol_cfg[cc];
+      time_of = ccol_cfg_time[cc];
+    end
+    if (pix_cfg.exists(pixel) && pix_cfg_time[pixel] > time_of) value = pix_cfg[pixel];
+    return value;
+  endfunction
+
+  function int pixel_cfg_time(int pixel);
+    int time_of;
+    int cc;
+    time_of = matrix_cfg_time;
+    cc      = lroc_geom::ccol(pixel);
+    if (ccol_cfg.exists(cc) && ccol_cfg_time[cc] > time_of) time_of = ccol_cfg_time[cc];
+    if (pix_cfg.exists(pixel) && pix_cfg_time[pixel] > time_of) time_of = pix_cfg_time[pixel];
+    return time_of;
+  endfunction
+
+  function void pixel_access(int crossing);
+    int address;
+    int data;
+    int pixel;
+    address = regs[`LROC_REG_PIX_ADDR];
+    data    = regs[`LROC_REG_PIX_DATA] & 7'h7F;
+    pixel   = lroc_geom::region_pixel(
+        lroc_geom::region_of(address[15:11], address[10:4], address[3:2]), address[1:0]);
+    case (regs[`LROC_REG_PIX_CMD] & 3'h7)
+      `LROC_CFG_WR_PIXEL: begin
+        if (address[15:11] < n_col) begin
+          pix_mask_prev[pixel] = pixel_cfg(pixel) & 1;
+          pix_cfg[pixel]      = data;
+          pix_cfg_time[pixel] = crossing;
+        end
+      end
+      `LROC_CFG_WR_CCOL: begin
+        ccol_cfg[address[15:11]]      = data;
+        ccol_cfg_time[address[15:11]] = crossing;
+      end
+      `LROC_CFG_WR_MATRIX: begin
+        matrix_cfg      = data;
+        matrix_cfg_time = crossing;
+      end
+      `LROC_CFG_RD_PIXEL: begin
+        pix_rdata       = pixel_cfg(pixel);
+        pix_rdata_known = 1'b1;
+      end
+      `LROC_CFG_RD_STAMP: begin
+        pix_rdata_known = 1'b0;
+      end
+      default: ;
+    endcase
+  endfunction
+
+  // Configuration written in D applies to hits of D and later (section 8.4),
+  // and writes of D are applied before the hits of D are seen.
+  function int pixel_masked(int pixel, int h);
+    return pixel_cfg(pixel) & 1;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Commands from the controller and the frame monitor
+  // ---------------------------------------------------------------------------
+  // Triggers are announced when their frame starts, so the occupancy rules can
+  // see them, and confirmed when the monitor finds the frame executable.
+  function void frame_started(lroc_sent_frame frame);
+    foreach (frame.triggers[k]) begin
+      lroc_trigger trig;
+      trig             = new;
+      trig.id          = next_id++;
+      trig.t           = frame.triggers[k].t;
+      trig.frame_first = frame.first;
+      trig.frame_last  = frame.last;
+      trig.frame_tag   = frame.triggers[k].tag_sent;
+      trig.sent        = frame.triggers[k];
+      announced[trig.t] = trig;
+    end
+  endfunction
+
+  function void frame_decoded(lroc_frame_event ev);
+    int effect;
+    effect = ev.first + LROC_CMD_EFFECT;
+    if (ev.kind == "trigger") begin
+      for (int k = 0; k < 4; k++) begin
+        if (ev.frame[11-k]) begin
+          int t;
+          t = ev.first + k;
+          if (!announced.exists(t)) begin
+            lroc_report::error($sformatf("model: decoded trigger at %0d was never sent", t));
+            continue;
+          end
+          announced[t].confirmed = 1'b1;
+          release_at[t+LROC_RELEASE_DELAY] = announced[t];
+        end
+      end
+      return;
+    end
+    if (ev.kind == "bad" || ev.kind == "write_aborted" || ev.kind == "unlock") begin
+      cnt[`LROC_REG_CNT_FRAMES].add(ev.first + 4);
+      return;
+    end
+    effects[effect].push_back(ev);
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // One crossing, at its start
+  // ---------------------------------------------------------------------------
+  function void step(int n);
+    if (in_per_reset) return;
+
+    // commands taking effect
+    if (effects.exists(n)) begin
+      lroc_frame_event list[$];
+      list = effects[n];
+      effects.delete(n);
+      foreach (list[k]) execute(n, list[k]);
+    end
+
+    // trigger release
+    if (release_at.exists(n)) begin
+      release_trigger(n, release_at[n]);
+      release_at.delete(n);
+    end
+
+    complete_due(n);
+    timeouts(n);
+    start_drains(n);
+  endfunction
+
+  // Windows completing by crossing n. The hits of crossing n - 1 are allocated
+  // before the model steps into crossing n, and a drain grant of n frees an
+  // entry for them, so completions are also run one crossing early.
+  function void complete_due(int n);
+    for (int k = 0; k < pending.size(); k++) begin
+      if (pending[k].complete >= 0 && pending[k].complete <= n) begin
+        complete_window(pending[k].complete, pending[k]);
+        pending.delete(k);
+        k--;
+      end
+    end
+    start_drains(n);
+  endfunction
+
+  function void execute(int n, lroc_frame_event ev);
+    case (ev.kind)
+      "write_done": write_register(n, ev.address, ev.data);
+      "reg_read":   read_register(n, ev.frame[11:4]);
+      "bcr": begin
+        int previous;
+        previous = bunch(n - LROC_CMD_EFFECT);
+        if (!orbit_written && previous != 0) begin
+          bunch_error = 1'b1;
+          cnt[`LROC_REG_CNT_BCERR].add(n);
+        end
+        orbit_written = 1'b0;
+        bcr_crossing  = n - LROC_CMD_EFFECT;
+      end
+      "ecr": begin
+        ecr_pending = 1'b1;
+        ecr_at      = n;
+      end
+      "read_request": read_request(n, ev.frame[7:2]);
+      "clear":        clear(n);
+      "injection":    ;
+      default:        ;
+    endcase
+  endfunction
+
+  function void write_register(int n, int address, int data);
+    int mask;
+    if (address == `LROC_REG_CNT_CLEAR) begin
+      if (data[0]) foreach (cnt[a]) cnt[a].clear(n);
+      return;
+    end
+    mask = reg_mask(address);
+    if (mask == 0) return;
+    if (address == `LROC_REG_COLMASK_LO || address == `LROC_REG_COLMASK_HI) begin
+      colmask_prev = {regs[`LROC_REG_COLMASK_HI][15:0], regs[`LROC_REG_COLMASK_LO][15:0]};
+      colmask_time = n;
+    end
+    regs[address] = data & mask;
+    case (address)
+      `LROC_REG_LATENCY: latency_changed(n);
+      `LROC_REG_ORBIT:   orbit_written = 1'b1;
+      `LROC_REG_LANES:   lanes_changed = n;
+      `LROC_REG_PIX_CMD: pixel_access(n);
+      default: ;
+    endcase
+  endfunction
+
+  function void read_register(int n, int address);
+    lroc_reg_expect r;
+    r          = new;
+    r.address  = address;
+    r.crossing = n;
+    r.mask     = 16'hFFFF;
+    r.lo       = 0;
+    r.hi       = 0;
+    if (reg_mask(address) != 0) begin
+      r.lo = regs[address];
+      r.hi = regs[address];
+    end else if (address == `LROC_REG_ID) begin
+      r.lo = `LROC_CHIP_ID;
+      r.hi = `LROC_CHIP_ID;
+    end else if (address == `LROC_REG_PIX_RDATA) begin
+      r.lo = pix_rdata;
+      r.hi = pix_rdata;
+      if (!pix_rdata_known) r.mask = 16'hFE00;
+    end else if (cnt.exists(address) && address < `LROC_REG_CNT_LOSS0 + n_col) begin
+      cnt[address].range(n, r.lo, r.hi);
+      if (address == `LROC_REG_CNT_STALL || address == `LROC_REG_CNT_BUSY ||
+          address == `LROC_REG_CNT_CORRECT)
+        r.mask = 0;
+    end else if (address == `LROC_REG_STATUS) begin
+      // locked, no desync, stamps valid, BCRs checked after the first BCR
+      r.lo   = orbit_written ? 16'h0009 : 16'h0019;
+      r.hi   = r.lo;
+      r.mask = 16'h001D;
+    end else if (address == `LROC_REG_EVCNT_LO) begin
+      r.lo = int'(event_counter & 16'hFFFF);
+      r.hi = r.lo;
+    end else if (address == `LROC_REG_EVCNT_HI) begin
+      r.lo = int'((event_counter >> 16) & 16'hFFFF);
+      r.hi = r.lo;
+    end else if (address == `LROC_REG_BCNT) begin
+      r.lo = bunch(n);
+      r.hi = r.lo;
+      if (r.lo < 0) r.mask = 0;
+    end else if (address == `LROC_REG_NEXT_TAG) begin
+      r.lo = tag_counter;
+      r.hi = tag_counter;
+    end
+    reg_reads.push_back(r);
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Trigger release (sections 5.3, 5.4)
+  // ---------------------------------------------------------------------------
+  function void release_trigger(int n, lroc_trigger trig);
+    int d;
+    trig.released = 1'b1;
+    trig.latency  = latency();
+    trig.window   = window();
+    trig.weff     = trig.window;
+    trig.hit_cap  = regs[`LROC_REG_HIT_CAP];
+    all_triggers.push_back(trig);
+
+    // event count, with the event-counter reset
+    if (ecr_pending && n >= ecr_at) begin
+      event_counter = 0;
+      ecr_pending   = 1'b0;
+    end
+
+    // tag check
+    trig.tag   = trig.frame_tag;
+    d          = mod_pos(trig.frame_tag - tag_counter, 64);
+    if (d >= 32) d -= 64;
+    trig.evcnt = event_counter + d;
+    if (d != 0) begin
+      trig.hflags[`LROC_HFLAG_TAG_ERR] = 1'b1;
+      cnt[`LROC_REG_CNT_TAGERR].add(n);
+    end
+    tag_counter   = (trig.tag + 1) % 64;
+    event_counter = trig.evcnt + 1;
+    trig.bcnt     = bunch(trig.t);
+
+    // slot
+    if (slots[trig.tag] != null) begin
+      if (!slots[trig.tag].received && slots[trig.tag].state != `LROC_SLOT_FREE)
+        trig.lost = 1'b1;
+      else if (slots[trig.tag].received && slots[trig.tag].received_at >= n - 1)
+        lroc_report::model_undecided($sformatf("slot %0d frees near the release of a trigger",
+                                               trig.tag));
+    end
+    if (trig.lost) begin
+      lost_triggers++;
+      lost_pending = 1'b1;
+      cnt[`LROC_REG_CNT_LOST].add(n);
+      lroc_report::debug($sformatf("model: trigger for %0d lost, tag %0d", trig.t, trig.tag));
+      return;
+    end
+    trig.accepted = 1'b1;
+    trig.state    = `LROC_SLOT_PENDING;
+    slots[trig.tag] = trig;
+
+    // header flags
+    if (bunch_error) trig.hflags[`LROC_HFLAG_BC_ERR] = 1'b1;
+    if (lost_pending) trig.hflags[`LROC_HFLAG_LOST] = 1'b1;
+    bunch_error  = 1'b0;
+    lost_pending = 1'b0;
+    gap_flag(trig);
+    if (in_bx_reset) begin
+      trig.mreset = 1'b1;
+    end
+
+    // a newer trigger ends the window of an older one
+    if (last_released != null && !last_released.is_complete && last_released.accepted &&
+        trig.t < last_released.t + last_released.window) begin
+      last_released.weff     = trig.t - last_released.t;
+      last_released.complete = last_released.t + LROC_TAGBUS_DELAY + last_released.weff;
+    end
+    last_released = trig;
+    trig.complete = trig.t + LROC_TAGBUS_DELAY + trig.weff;
+    pending.push_back(trig);
+
+    if (!request_mode()) begin
+      trig.queued    = 1'b1;
+      trig.queued_at = n;
+      request_queue.push_back(trig);
+    end
+    emit_note(trig);
+  endfunction
+
+  // Section 3.2: the window starts before the reload or the latency write.
+  function void gap_flag(lroc_trigger trig);
+    int start;
+    start = trig.t - trig.latency;
+    trig.hflags[`LROC_HFLAG_GAP] = (start < stamps_valid) || (start < latency_write);
+  endfunction
+
+  // Emission order is the queue order, so an event joins it when queued.
+  function void emit_note(lroc_trigger trig);
+    if (trig.queued) emit_queue.push_back(trig);
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Window completion: the hits are tagged (section 5.1)
+  // ---------------------------------------------------------------------------
+  function void complete_window(int n, lroc_trigger trig);
+    int start;
+    trig.is_complete = 1'b1;
+    trig.tagged_at   = n;
+    trig.state       = trig.queued ? `LROC_SLOT_REQUESTED : `LROC_SLOT_TAGGED;
+    if (trig.dropped) return;
+    start = trig.t - trig.latency;
+    for (int h = start; h < start + trig.weff; h++) begin
+      if (!by_crossing.exists(h)) continue;
+      foreach (by_crossing[h].items[k]) begin
+        lroc_rhit rh;
+        rh = by_crossing[h].items[k];
+        if (!rh.stored || rh.owner != null || rh.dropped) continue;
+        if (column_masked(rh.ccol)) continue;
+        rh.owner = trig;
+        rh.offset = h - start;
+        trig.hits.push_back(rh);
+      end
+    end
+    sort_hits(trig);
+  endfunction
+
+  // column, region row, region column, entry
+  function void sort_hits(lroc_trigger trig);
+    trig.hits.sort() with ((item.ccol << 24) | (item.rrow << 12) | (item.rcol << 4) | item.entry);
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Drains (section 5.9), with a range where the start is not pinned
+  // ---------------------------------------------------------------------------
+  // A drain reaches the regions in the later of the crossing after its last
+  // tag-bus word and the second crossing after the previous event's last end
+  // marker. A column with n entries grants them in its first n crossings and
+  // writes its marker in the next one.
+  function void start_drains(int n);
+    while (request_queue.size() > 0 && request_queue[0].is_complete) begin
+      lroc_trigger trig;
+      int          per_col[int];
+      int          longest;
+      int          start;
+      trig = request_queue.pop_front();
+      trig.state = `LROC_SLOT_READING;
+      longest    = 0;
+      per_col.delete();
+      start = trig.complete;
+      if (last_marker + LROC_MARKER_GAP > start) start = last_marker + LROC_MARKER_GAP;
+      foreach (trig.hits[k]) begin
+        lroc_rhit rh;
+        rh = trig.hits[k];
+        if (!per_col.exists(rh.ccol)) per_col[rh.ccol] = 0;
+        rh.free_lo = start + per_col[rh.ccol] - 1;
+        rh.free_hi = rh.free_lo + drain_slack;
+        per_col[rh.ccol]++;
+        if (per_col[rh.ccol] > longest) longest = per_col[rh.ccol];
+      end
+      trig.drain_start = start;
+      last_marker      = start + longest;
+    end
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Request mode, timeout and clear (sections 5.6 to 5.8)
+  // ---------------------------------------------------------------------------
+  function void read_request(int n, int tag);
+    lroc_trigger trig;
+    trig = slots[tag];
+    if (!request_mode() || trig == null || trig.queued || trig.dropped ||
+        !(trig.state == `LROC_SLOT_PENDING || trig.state == `LROC_SLOT_TAGGED)) begin
+      cnt[`LROC_REG_CNT_REQERR].add(n);
+      return;
+    end
+    trig.queued    = 1'b1;
+    trig.queued_at = n;
+    if (trig.state == `LROC_SLOT_TAGGED) trig.state = `LROC_SLOT_REQUESTED;
+    request_queue.push_back(trig);
+    emit_queue.push_back(trig);
+  endfunction
+
+  function void timeouts(int n);
+    int limit;
+    limit = regs[`LROC_REG_TIMEOUT];
+    if (limit == 0) return;
+    foreach (slots[tag]) begin
+      lroc_trigger trig;
+      trig = slots[tag];
+      if (trig == null || trig.queued || trig.dropped || trig.state != `LROC_SLOT_TAGGED) continue;
+      if (n - trig.tagged_at >= limit) begin
+        trig.dropped = 1'b1;
+        trig.state   = `LROC_SLOT_DROPPING;
+        cnt[`LROC_REG_CNT_TIMEOUT].add(n);
+        foreach (trig.hits[k]) begin
+          trig.hits[k].dropped = 1'b1;
+          trig.hits[k].free_lo = n;
+          trig.hits[k].free_hi = n + LROC_DROP_SLACK;
+        end
+        slots[tag] = null;
+      end
+    end
+  endfunction
+
+  function void clear(int n);
+    foreach (slots[tag]) begin
+      lroc_trigger trig;
+      trig = slots[tag];
+      if (trig == null) continue;
+      if (trig.state == `LROC_SLOT_PENDING || trig.state == `LROC_SLOT_TAGGED ||
+          trig.state == `LROC_SLOT_REQUESTED) begin
+        trig.dropped = 1'b1;
+        trig.state   = `LROC_SLOT_FREE;
+        foreach (trig.hits[k]) begin
+          trig.hits[k].dropped = 1'b1;
+          trig.hits[k].free_lo = n;
+          trig.hits[k].free_hi = n + 2;
+        end
+        if (!trig.is_complete) trig.complete = -1;
+        slots[tag] = null;
+        foreach (request_queue[q]) if (request_queue[q] == trig) begin
+          request_queue.delete(q);
+          break;
+        end
+        foreach (emit_queue[q]) if (emit_queue[q] == trig) begin
+          emit_queue.delete(q);
+          break;
+        end
+      end
+    end
+    for (int k = 0; k < pending.size(); k++) if (pending[k].dropped) begin
+      pending.delete(k);
+      k--;
+    end
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Region hits (sections 5.2 and 8.1)
+  // ---------------------------------------------------------------------------
+  function void hits(int n, lroc_pulse edges[$]);
+    lroc_rhit by_region[int];
+    if (!in_per_reset) complete_due(n + 1);
+    foreach (edges[k]) begin
+      lroc_pulse pulse;
+      int        region;
+      int        index;
+      int        masked;
+      pulse  = edges[k];
+      masked = pixel_masked(pulse.pixel, n);
+      if (masked == 2) begin
+        lroc_report::model_undecided($sformatf("pixel %0d hit at %0d next to its configuration write",
+                                               pulse.pixel, n));
+        continue;
+      end
+      if (masked == 1) begin
+        hits_masked++;
+        continue;
+      end
+      region = lroc_geom::region(pulse.pixel);
+      index  = lroc_geom::pix_in_region(pulse.pixel);
+      if (!by_region.exists(region)) begin
+        lroc_rhit rh;
+        rh         = new;
+        rh.h       = n;
+        rh.region  = region;
+        rh.ccol    = lroc_geom::ccol(pulse.pixel);
+        rh.rrow    = lroc_geom::rrow(pulse.pixel);
+        rh.rcol    = lroc_geom::rcol(pulse.pixel);
+        rh.latency = latency();
+        by_region[region] = rh;
+      end
+      by_region[region].map[index]   = 1'b1;
+      by_region[region].pulse[index] = pulse;
+    end
+    foreach (by_region[region]) allocate(n, by_region[region]);
+  endfunction
+
+  function void allocate(int n, lroc_rhit rh);
+    lroc_region_state state;
+    int               first_free;
+    int               unsure;
+    int               busy;
+    hits_seen++;
+    if (in_bx_reset || in_per_reset || n < stamps_valid || n < latency_write) return;
+    if (column_masked_for_hit(rh.ccol, n)) return;
+    if (!regions.exists(rh.region)) regions[rh.region] = new;
+    state      = regions[rh.region];
+    first_free = -1;
+    unsure     = 0;
+    busy       = 0;
+    for (int e = 0; e < `LROC_ENTRIES; e++) begin
+      int occ;
+      occ = occupancy(state.entry[e], n);
+      if (occ == LROC_OCC_FREE) begin
+        state.entry[e] = null;
+        if (first_free < 0) first_free = e;
+      end else if (occ == LROC_OCC_UNSURE) begin
+        unsure++;
+        if (first_free < 0) begin
+          lroc_report::model_undecided($sformatf(
+              "entry %0d of region %0d may or may not be free for the hit of %0d", e, rh.region, n));
+          first_free = -2;
+        end
+      end else busy++;
+    end
+    if (first_free == -1) begin
+      hits_lost++;
+      cnt[`LROC_REG_CNT_LOSS0+rh.ccol].add(n);
+      lroc_report::debug($sformatf("model: region %0d loses the hit of %0d", rh.region, n));
+      return;
+    end
+    if (first_free < 0) return;
+    rh.entry = first_free;
+    rh.stored = 1'b1;
+    state.entry[first_free] = rh;
+    if (!by_crossing.exists(n)) by_crossing[n] = new;
+    by_crossing[n].items.push_back(rh);
+  endfunction
+
+  // State of an entry for an allocation in hit crossing n.
+  function int occupancy(lroc_rhit rh, int n);
+    int coverage;
+    if (rh == null) return LROC_OCC_FREE;
+    if (rh.owner != null || rh.dropped) begin
+      if (n >= rh.free_hi) return LROC_OCC_FREE;
+      if (n < rh.free_lo) return LROC_OCC_BUSY;
+      return LROC_OCC_UNSURE;
+    end
+    if (n < rh.h + rh.latency + LROC_UNSEL_FREE) return LROC_OCC_BUSY;
+    coverage = covered(rh);
+    if (coverage == 0) return LROC_OCC_FREE;
+    if (coverage == 1) return LROC_OCC_BUSY;
+    return LROC_OCC_UNSURE;
+  endfunction
+
+  // 0 no trigger selects the hit, 1 one will, 2 cannot tell yet
+  function int covered(lroc_rhit rh);
+    int result;
+    result = 0;
+    for (int t = rh.h + rh.latency - 3; t <= rh.h + rh.latency; t++) begin
+      lroc_trigger trig;
+      int          width;
+      if (!announced.exists(t)) continue;
+      trig = announced[t];
+      if (trig.lost || trig.dropped) continue;
+      width = trig.released ? trig.weff : window();
+      if (!trig.released) begin
+        for (int u = t + 1; u < t + width; u++) if (announced.exists(u)) begin
+          width = u - t;
+          break;
+        end
+      end
+      if (rh.h >= t - rh.latency && rh.h < t - rh.latency + width) begin
+        if (trig.released && trig.accepted) return 1;
+        if (!trig.released) result = 1;
+      end
+    end
+    return result;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Latency write (section 8.3): untagged entries are freed and counted
+  // ---------------------------------------------------------------------------
+  // The write works like a stamp reload that reaches the regions in D + 1
+  // (sections 3.2 and 8.3). The hit of D - 1, allocated in that crossing, is
+  // lost and counted; every untagged entry still held is freed and counted,
+  // except one that expires in D + 1 by the new latency, which the regions
+  // use from then on. Hits of D and later are stored.
+  function void latency_changed(int n);
+    latency_write = n;
+    foreach (regions[region]) begin
+      for (int e = 0; e < `LROC_ENTRIES; e++) begin
+        lroc_rhit rh;
+        int       expiry;
+        rh = regions[region].entry[e];
+        if (rh == null || rh.owner != null || rh.dropped) continue;
+        expiry = rh.h + rh.latency + LROC_TAGBUS_DELAY;
+        if (expiry <= n) begin
+          regions[region].entry[e] = null;
+          continue;
+        end
+        if (covered(rh) != 0 && rh.h < n - 1)
+          lroc_report::model_undecided("latency written while a trigger may select a stored hit");
+        rh.dropped = 1'b1;
+        rh.stored  = 1'b0;
+        regions[region].entry[e] = null;
+        if (rh.h + latency() + LROC_TAGBUS_DELAY == n + 1) continue;
+        cnt[`LROC_REG_CNT_LOSS0+rh.ccol].add(n);
+      end
+    end
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Resets (section 3.2)
+  // ---------------------------------------------------------------------------
+  function void periphery_reset(int n);
+    in_per_reset   = 1'b1;
+    per_reset_from = n;
+    reset_registers();
+    foreach (cnt[a]) cnt[a].clear(n);
+    tag_counter   = 0;
+    event_counter = 0;
+    ecr_pending   = 1'b0;
+    bcr_crossing  = -1;
+    orbit_written = 1'b1;
+    bunch_error   = 1'b0;
+    lost_pending  = 1'b0;
+    last_released = null;
+    latency_write = -1000000;
+    colmask_prev  = 0;
+    // events not yet received are lost without a trailer
+    foreach (emit_queue[k]) if (!emit_queue[k].received) emit_queue[k].may_vanish = 1'b1;
+    foreach (slots[k]) slots[k] = null;
+    pending.delete();
+    request_queue.delete();
+    announced.delete();
+    release_at.delete();
+    effects.delete();
+    drop_all_entries(n);
+  endfunction
+
+  function void periphery_reset_end(int e);
+    in_per_reset  = 1'b0;
+    stamps_valid  = e;
+    bcr_crossing  = e;
+    orbit_written = 1'b1;
+  endfunction
+
+  function void matrix_reset(int n);
+    in_bx_reset   = 1'b1;
+    bx_reset_from = n;
+    // a trigger released during the reset has its window before E
+    stamps_valid  = 32'h3FFF_FFFF;
+    matrix_cfg      = 7'h40;
+    matrix_cfg_time = n;
+    ccol_cfg.delete();
+    pix_cfg.delete();
+    pix_cfg_time.delete();
+    pix_mask_prev.delete();
+    ccol_cfg_time.delete();
+    drop_all_entries(n);
+    // Every event in the table gets the flag and may lose hits. An event being
+    // read may already have handed its trailer over, so it may come either way.
+    foreach (slots[k]) begin
+      if (slots[k] != null && !slots[k].received) begin
+        slots[k].mreset      = 1'b1;
+        slots[k].hits_prefix = 1'b1;
+        if (slots[k].state == `LROC_SLOT_READING) slots[k].mreset_free = 1'b1;
+      end
+    end
+    foreach (emit_queue[k]) begin
+      if (!emit_queue[k].received && !emit_queue[k].mreset) begin
+        emit_queue[k].mreset_free = 1'b1;
+        emit_queue[k].hits_prefix = 1'b1;
+      end
+    end
+  endfunction
+
+  function void matrix_reset_end(int e);
+    in_bx_reset    = 1'b0;
+    bx_reset_until = e;
+    stamps_valid   = e;
+  endfunction
+
+  function void drop_all_entries(int n);
+    foreach (regions[region]) begin
+      for (int e = 0; e < `LROC_ENTRIES; e++) begin
+        if (regions[region].entry[e] != null) regions[region].entry[e].dropped = 1'b1;
+        regions[region].entry[e] = null;
+      end
+    end
+    foreach (by_crossing[h]) foreach (by_crossing[h].items[k]) by_crossing[h].items[k].dropped = 1'b1;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Expected ToT (sections 6.3 and 8.1)
+  // ---------------------------------------------------------------------------
+  // A pulse from h to h + k reports k, and 15 when k is 15 or more or when
+  // the pixel is still high as its entry expires (k >= L + 4).
+  function int tot_code(lroc_rhit rh, int index, output int alt);
+    int length;
+    length = rh.pulse[index].length();
+    alt    = -1;
+    if (length >= 15 || length >= rh.latency + `LROC_LAT_OFFSET) return 15;
+    return length;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Expected event
+  // ---------------------------------------------------------------------------
+  function lroc_event_rec expected(lroc_trigger trig, output int alt_tot[$]);
+    lroc_event_rec ev;
+    int            sent;
+    int            prev_ccol;
+    int            prev_rrow;
+    ev        = new;
+    ev.evcnt  = int'(trig.evcnt & 16'hFFFF);
+    ev.bcnt   = trig.bcnt;
+    ev.tag    = trig.tag;
+    ev.window = trig.weff;
+    ev.hflags = trig.hflags;
+    sent      = trig.hits.size();
+    if (sent > trig.hit_cap) sent = trig.hit_cap;
+    prev_ccol = -1;
+    prev_rrow = -1;
+    alt_tot.delete();
+    for (int k = 0; k < sent; k++) begin
+      lroc_rhit    rh;
+      lroc_hit_rec hr;
+      rh          = trig.hits[k];
+      hr          = new;
+      hr.ccol     = rh.ccol;
+      hr.rrow     = rh.rrow;
+      hr.rcol     = rh.rcol;
+      hr.map      = rh.map;
+      hr.offset   = rh.offset;
+      hr.abs_form = !(rh.ccol == prev_ccol && rh.rrow - prev_rrow >= 0 &&
+                      rh.rrow - prev_rrow <= `LROC_DELTA_MAX);
+      hr.delta    = hr.abs_form ? 0 : rh.rrow - prev_rrow;
+      for (int b = 0; b < 4; b++) begin
+        int alt;
+        alt = -1;
+        hr.tot[b] = rh.map[b] ? tot_code(rh, b, alt) : 0;
+        alt_tot.push_back(alt);
+      end
+      prev_ccol = rh.ccol;
+      prev_rrow = rh.rrow;
+      ev.hits.push_back(hr);
+    end
+    ev.has_trailer = 1'b1;
+    ev.t_tag       = trig.tag;
+    ev.t_bcnt      = trig.bcnt;
+    ev.hit_count   = sent;
+    ev.tflags      = 0;
+    if (trig.hits.size() > sent) begin
+      ev.tflags[2]   = 1'b1;
+      ev.trunc_count = trig.hits.size() - sent;
+      if (ev.trunc_count > 16'hFFFF) ev.trunc_count = 16'hFFFF;
+    end
+    ev.tflags[1] = trig.mreset;
+    return ev;
+  endfunction
+
+  // The chip frees the slot after handing the trailer over.
+  function void event_received(lroc_trigger trig, int n);
+    trig.received    = 1'b1;
+    trig.received_at = n;
+    trig.state       = `LROC_SLOT_FREE;
+    if (slots[trig.tag] == trig) slots[trig.tag] = null;
+    if (trig.hits.size() > trig.hit_cap) cnt[`LROC_REG_CNT_TRUNC].add(trig.t, n);
+  endfunction
+endclass

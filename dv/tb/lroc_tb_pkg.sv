@@ -1,0 +1,29 @@
+// =============================================================================
+// lroc_tb_pkg.sv : testbench models, reference model and tests
+// =============================================================================
+`timescale 1ns / 1ps
+`include "lroc_defs.vh"
+
+// The models compute in int and read packed fields into it throughout, so
+// width warnings are waived for the testbench package only.
+// verilator lint_off WIDTHEXPAND
+// verilator lint_off WIDTHTRUNC
+
+package lroc_tb_pkg;
+
+  `include "lroc_tb_util.svh"
+  `include "lroc_tb_cmd.svh"
+  `include "lroc_tb_sensor.svh"
+  `include "lroc_tb_lane.svh"
+  `include "lroc_tb_record.svh"
+  `include "lroc_tb_model.svh"
+  `include "lroc_tb_scoreboard.svh"
+  `include "lroc_tb_env.svh"
+  typedef class lroc_test_selftest;
+  `include "lroc_tb_tests.svh"
+  `include "lroc_tb_selftest.svh"
+
+endpackage
+
+// verilator lint_on WIDTHEXPAND
+// verilator lint_on WIDTHTRUNC

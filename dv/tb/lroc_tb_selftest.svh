@@ -1,0 +1,322 @@
+// =============================================================================
+// lroc_tb_selftest.svh : testbench pieces checked against each other
+// =============================================================================
+
+class lroc_test_selftest extends lroc_test;
+  lroc_rng rng;
+
+  function new();
+    super.new("selftest");
+    no_dut = 1'b1;
+    budget = 10;
+    rng    = new(7);
+  endfunction
+
+  virtual function void build();
+    frame_vectors();
+    for (int offset = 0; offset < 16; offset++) controller_against_monitor(offset);
+    scrambler_vectors();
+    gearbox_round_trip(0);
+    gearbox_round_trip(13);
+    records_round_trip();
+    sensor_pileup();
+    model_loss();
+  endfunction
+
+  function void expect_eq(string what, longint got, longint exp);
+    if (got != exp) lroc_report::error($sformatf("selftest %s: %0h, expected %0h", what, got, exp));
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Frames against hand-computed values
+  // ---------------------------------------------------------------------------
+  function void frame_vectors();
+    expect_eq("sync frame", lroc_frame::make(4'hF, 10'h1A6), 16'hF69A);
+    expect_eq("trigger 1000 tag 5", lroc_frame::trigger(4'b1000, 5), 16'h1817);
+    expect_eq("trigger 1111 tag 63", lroc_frame::trigger(4'b1111, 63), 16'h1FFD);
+    expect_eq("read request tag 17", lroc_frame::make(4'h2, 10'd17), 16'h2045);
+    expect_eq("register write 0x01", lroc_frame::make(4'h6, 10'h01 << 2), 16'h6012);
+    expect_eq("data 0x90 index 1", lroc_frame::data(8'h90, 1), 16'hA906);
+    expect_eq("bcr", lroc_frame::make(4'h4, 0), 16'h4001);
+    expect_eq("sync parity", lroc_frame::parity_ok(16'hF69A), 1);
+    expect_eq("bad parity", lroc_frame::parity_ok(16'hF69B), 0);
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Controller encoding against the frame monitor, at one bit offset
+  // ---------------------------------------------------------------------------
+  function void controller_against_monitor(int offset);
+    lroc_controller    ctrl;
+    lroc_frame_monitor monitor;
+    lroc_sent_frame    sent[$];
+    lroc_sent_frame    expected[$];
+    int                ready;
+    ctrl            = new;
+    monitor         = new;
+    ctrl.bit_offset = offset;
+    ready           = ctrl.slot_first(ctrl.first_slot_from(0) + 4);
+    void'(ctrl.trigger(ready + 1));
+    void'(ctrl.trigger(ready + 3));
+    void'(ctrl.reg_write(8'h05, 16'h0123, ready));
+    void'(ctrl.reg_read(8'h31, ready));
+    void'(ctrl.command(`LROC_CODE_BCR, 0, ready));
+    void'(ctrl.trigger_frame(4'b1111, ready + 20));
+    void'(ctrl.command(`LROC_CODE_READ_REQ, 10'd9, ready + 20));
+    for (int n = 0; n < ready + 80; n++) begin
+      bit [3:0] bits;
+      bits = ctrl.emit(n, sent);
+      monitor.push(n, bits);
+    end
+    foreach (sent[k]) if (sent[k].plan.write_part != 1 && sent[k].plan.write_part != 0)
+      expected.push_back(sent[k]);
+    expect_eq($sformatf("offset %0d frames decoded", offset), monitor.events.size(),
+              expected.size());
+    expect_eq($sformatf("offset %0d frames sent", offset), expected.size(), 6);
+    foreach (monitor.events[k]) begin
+      if (k >= expected.size()) break;
+      expect_eq($sformatf("offset %0d frame %0d first crossing", offset, k), monitor.events[k].first,
+                expected[k].first);
+      if (monitor.events[k].kind == "write_done") begin
+        expect_eq("write address", monitor.events[k].address, 8'h05);
+        expect_eq("write data", monitor.events[k].data, 16'h0123);
+      end else begin
+        expect_eq($sformatf("offset %0d frame %0d", offset, k), monitor.events[k].frame,
+                  expected[k].frame);
+      end
+    end
+    expect_eq("monitor dropped frames", monitor.dropped, 0);
+    expect_eq("controller tag", ctrl.tag, 6);
+    expect_eq("frame last crossing", ctrl.slot_last(0), (offset + 15) / 4);
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Scrambler against hand-computed blocks, and descrambler round trip
+  // ---------------------------------------------------------------------------
+  function void scrambler_vectors();
+    lroc_scrambler tx;
+    lroc_scrambler rx;
+    tx = new;
+    rx = new;
+    expect_eq("scrambled idle", tx.scramble({8'h1E, 56'd0}), 64'h1E00_0000_01C3_FFC7);
+    expect_eq("scrambled data", tx.scramble(64'h0123_4567_89AB_CDEF), 64'h8120_C298_7656_7D8A);
+    void'(rx.descramble(64'h1E00_0000_01C3_FFC7));
+    expect_eq("descrambled", rx.descramble(64'h8120_C298_7656_7D8A), 64'h0123_4567_89AB_CDEF);
+    tx = new;
+    rx = new;
+    for (int k = 0; k < 200; k++) begin
+      bit [63:0] data;
+      data = {rng.next(), rng.next()};
+      expect_eq("scrambler round trip", rx.descramble(tx.scramble(data)), data);
+    end
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Gearbox round trip with zero words before the first block
+  // ---------------------------------------------------------------------------
+  function void gearbox_round_trip(int zeros);
+    lroc_lane_tx tx;
+    lroc_lane_rx rx;
+    bit [ 1:0]   headers[$];
+    bit [63:0]   payloads[$];
+    int          got;
+    tx = new;
+    rx = new(0);
+    for (int k = 0; k < 300; k++) begin
+      bit [63:0] payload;
+      bit [ 1:0] header;
+      if (k % 3 == 0) begin
+        header  = `LROC_SYNC_CTRL;
+        payload = {`LROC_BT_IDLE, 56'd0};
+      end else begin
+        header  = `LROC_SYNC_DATA;
+        payload = {rng.next(), rng.next()};
+      end
+      tx.send(header, payload);
+      headers.push_back(header);
+      payloads.push_back(payload);
+    end
+    for (int n = 0; n < zeros; n++) rx.push_word(n, 0);
+    got = 0;
+    for (int n = zeros; n < zeros + 590; n++) begin
+      rx.push_word(n, tx.word());
+      while (rx.out.size() > 0) begin
+        lroc_block block;
+        block = rx.out.pop_front();
+        expect_eq("gearbox header", block.header, headers[got]);
+        expect_eq("gearbox payload", block.payload, payloads[got]);
+        expect_eq("gearbox block crossing", block.crossing, zeros + (66 * got) / 32);
+        got++;
+      end
+    end
+    expect_eq("gearbox blocks", got, 590 * 32 / 66);
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Packer and codec against the parser
+  // ---------------------------------------------------------------------------
+  function void records_round_trip();
+    lroc_record_packer packer;
+    lroc_record_parser parser;
+    lroc_event_rec     sent[$];
+    bit                q[$];
+    lroc_event_rec     ev;
+    packer = new;
+    parser = new;
+
+    // hand-computed header
+    ev        = new;
+    ev.evcnt  = 16'h1234;
+    ev.bcnt   = 12'hABC;
+    ev.tag    = 6'h2A;
+    ev.window = 2;
+    ev.hflags = 6'b100001;
+    lroc_record_codec::header(q, ev);
+    begin
+      bit [63:0] v;
+      v = 0;
+      foreach (q[k]) v = {v[62:0], q[k]};
+      expect_eq("header bits", v, 64'hC48_D2AF_2A61);
+      expect_eq("header length", q.size(), `LROC_HEADER_BITS);
+    end
+
+    for (int e = 0; e < 60; e++) begin
+      int nhits;
+      ev          = new;
+      ev.evcnt    = rng.below(65536);
+      ev.bcnt     = rng.below(4096);
+      ev.tag      = rng.below(64);
+      ev.window   = rng.range(1, 4);
+      ev.hflags   = rng.below(64);
+      nhits       = (e % 7 == 0) ? 0 : rng.range(1, 12);
+      for (int k = 0; k < nhits; k++) begin
+        lroc_hit_rec h;
+        h      = new;
+        h.ccol = rng.below(32);
+        h.rrow = rng.below(96);
+        if (k > 0 && rng.chance(1, 2)) begin
+          h.ccol = ev.hits[k-1].ccol;
+          h.rrow = ev.hits[k-1].rrow + rng.below(16);
+          if (h.rrow > 95) h.rrow = 95;
+        end
+        h.abs_form = !(k > 0 && h.ccol == ev.hits[k-1].ccol && h.rrow >= ev.hits[k-1].rrow &&
+                       h.rrow - ev.hits[k-1].rrow <= 15);
+        h.delta    = h.abs_form ? 0 : h.rrow - ev.hits[k-1].rrow;
+        h.rcol     = rng.below(4);
+        h.map      = rng.range(1, 15);
+        h.offset   = (ev.window > 1) ? rng.below(ev.window) : 0;
+        for (int b = 0; b < 4; b++) h.tot[b] = h.map[b] ? rng.range(1, 15) : 0;
+        ev.hits.push_back(h);
+      end
+      ev.has_trailer = 1'b1;
+      ev.t_tag       = ev.tag;
+      ev.t_bcnt      = ev.bcnt;
+      ev.hit_count   = nhits;
+      ev.tflags      = rng.below(8);
+      ev.trunc_count = ev.tflags[2] ? rng.below(65536) : 0;
+      sent.push_back(ev);
+      q.delete();
+      lroc_record_codec::header(q, ev);
+      packer.add(q);
+      foreach (ev.hits[k]) begin
+        q.delete();
+        lroc_record_codec::hit(q, ev.hits[k], ev.window);
+        packer.add(q);
+      end
+      q.delete();
+      lroc_record_codec::trailer(q, ev);
+      packer.add(q);
+      if (e % 5 == 4) packer.pad();
+    end
+    packer.pad();
+    foreach (packer.payloads[k]) begin
+      lroc_block block;
+      block          = new;
+      block.header   = `LROC_SYNC_DATA;
+      block.payload  = packer.payloads[k];
+      block.crossing = k;
+      parser.take(block);
+    end
+    expect_eq("records: events", parser.events.size(), sent.size());
+    foreach (parser.events[e]) begin
+      lroc_event_rec got;
+      if (e >= sent.size()) break;
+      got = parser.events[e];
+      ev  = sent[e];
+      expect_eq("records: event count", got.evcnt, ev.evcnt);
+      expect_eq("records: bunch", got.bcnt, ev.bcnt);
+      expect_eq("records: tag", got.tag, ev.tag);
+      expect_eq("records: window", got.window, ev.window);
+      expect_eq("records: flags", got.hflags, ev.hflags);
+      expect_eq("records: hits", got.hits.size(), ev.hits.size());
+      foreach (got.hits[k]) begin
+        if (k >= ev.hits.size()) break;
+        expect_eq("records: form", got.hits[k].abs_form, ev.hits[k].abs_form);
+        expect_eq("records: ccol", got.hits[k].ccol, ev.hits[k].ccol);
+        expect_eq("records: rrow", got.hits[k].rrow, ev.hits[k].rrow);
+        expect_eq("records: rcol", got.hits[k].rcol, ev.hits[k].rcol);
+        expect_eq("records: map", got.hits[k].map, ev.hits[k].map);
+        if (ev.window > 1) expect_eq("records: offset", got.hits[k].offset, ev.hits[k].offset);
+        for (int b = 0; b < 4; b++) expect_eq("records: tot", got.hits[k].tot[b], ev.hits[k].tot[b]);
+      end
+      expect_eq("records: trailer tag", got.t_tag, ev.t_tag);
+      expect_eq("records: trailer bunch", got.t_bcnt, ev.t_bcnt);
+      expect_eq("records: hit count", got.hit_count, ev.hit_count);
+      expect_eq("records: trailer flags", got.tflags, ev.tflags);
+      expect_eq("records: truncated", got.trunc_count, ev.trunc_count);
+    end
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Sensor pile-up: a second hit on a high pixel lengthens the pulse
+  // ---------------------------------------------------------------------------
+  function void sensor_pileup();
+    lroc_sensor      sensor;
+    lroc_disc_change changes[$];
+    lroc_pulse       edges[$];
+    int              rises;
+    int              falls;
+    sensor = new(2, 3);
+    sensor.hit(1, 1, 10, 5);
+    sensor.hit(1, 1, 12, 6);
+    sensor.hit(1, 1, 19, 2);
+    rises = 0;
+    falls = 0;
+    for (int n = 0; n < 30; n++) begin
+      changes.delete();
+      edges.delete();
+      sensor.step(n, changes, edges);
+      foreach (changes[k]) begin
+        if (changes[k].value) rises++;
+        else falls++;
+        if (!changes[k].value) expect_eq("pile-up fall", n, (rises == 1) ? 18 : 21);
+      end
+      foreach (edges[k]) if (edges[k].rise == 10) expect_eq("pile-up length", 0, 0);
+    end
+    expect_eq("pile-up rises", rises, 2);
+    expect_eq("pile-up falls", falls, 2);
+    expect_eq("pile-up count", sensor.pileups, 1);
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Model: seven hits in one region, one lost
+  // ---------------------------------------------------------------------------
+  function void model_loss();
+    lroc_model model;
+    lroc_pulse edges[$];
+    model = new(2);
+    model.periphery_reset_end(0);
+    model.matrix_reset_end(0);
+    for (int n = 10; n < 17; n++) begin
+      lroc_pulse pulse;
+      pulse       = new;
+      pulse.pixel = lroc_geom::pixel(2 + n % 2, 20);
+      pulse.rise  = n;
+      pulse.fall  = n + 1;
+      edges.delete();
+      edges.push_back(pulse);
+      model.hits(n, edges);
+    end
+    expect_eq("model losses", model.cnt[`LROC_REG_CNT_LOSS0].total(), 1);
+    expect_eq("model stored", model.by_crossing.size(), 6);
+  endfunction
+endclass
