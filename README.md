@@ -134,7 +134,7 @@ Every feature not yet built, test not yet passing and check not yet run is liste
   25 are not yet run in CI (see above).
 - No check yet shows that the three copies of each voted register survive synthesis.
 - No test yet applies a reset pulse shorter than a crossing at the top level.
-- Poppy marks its random start state (`--two-state`) as a trial feature in the version used.
+- The simulator marks its random start state as a trial feature in the version used (see `tools/README.rst`).
 - The `consecutive` test measures up to 24 crossings to the first block of events whose lane was
   still busy with the previous events. The 16-crossing target applies to an idle lane and is met
   there.
