@@ -130,3 +130,50 @@ a read in the next cycle. A stamp check request from ``lroc_mon`` accepted by ``
 ``a`` is evaluated by the regions in ``a + 1`` and answered in ``a + 2`` with the stamp of ``a + 1``.
 Register blocks pass from ``lroc_cfg`` through ``lroc_mon``, which merges them with monitoring blocks
 into one service stream for lane 0.
+
+4 Protocol models
+=================
+
+4.1 Models
+----------
+
+The slot protocol is model-checked in Murphi by ``make model`` (outside CI). The two models are listed
+below, with what each leaves out given at the top of its file.
+
+====================== ================================================ ============================
+Model                  Scope                                            Result of ``make model``
+====================== ================================================ ============================
+``slot_messages.m``    Messages: trigger, window tagging, read request, No error, 4,682,468 states
+                       timeout, clear, drain, drop, emission and both
+                       resets, at 2 slots and 2 columns of 2 entries
+``drain_pipeline.m``   Crossing by crossing: control word pipeline,     No error, 1,436,740 states
+                       done collection, end-of-column queues, at 2
+                       slots and 2 columns of one entry
+====================== ================================================ ============================
+
+Both check that no entry holds the tag of a Free slot unless a drop covering that tag is already in
+the control pipeline, that events leave exactly once and in request order, and that nothing
+deadlocks.
+
+4.2 Counterexamples and decisions
+---------------------------------
+
+The counterexamples found while the models were written, and the decisions they forced, are listed
+below. None of them has a directed test yet. They belong to the trigger-table testbench.
+
+== =================================================================== ==================================================
+#  Counterexample                                                      Decision
+== =================================================================== ==================================================
+1  Trigger A with a one-crossing window, trigger B with a longer       Window completions sit in three stages (end, next,
+   window in the next crossing, any release in the crossing after:     due), and the due stage is loaded before a takeover
+   B's takeover overwrote A's completion and A stayed Pending.         loads the stage behind it.
+2  A slot drained early (queued while Pending), then a matrix reset:   A completion that finds a slot no longer Pending is
+   the completion timer later found a Free slot.                       ignored. The event closes with the matrix-reset
+                                                                       flag and its tag can be used again.
+3  A builder that starts an event on Requested hangs when a clear      The builder starts an event only when its slot is
+   frees the slot before its drain starts.                             Reading (interface 5.9).
+4  A cap drop issued after the capped event's drain ended hits a       A cap drop is issued only while the capped event
+   reused tag.                                                         drains, and is discarded once every column is done.
+5  Right after a clear, entries still hold the tag of a slot that is   Accepted: the drop in crossing ``F+6`` removes them
+   already Free, for one crossing.                                     (interface 5.8), and the invariant allows it.
+== =================================================================== ==================================================
