@@ -97,7 +97,7 @@ jobs running is given below.
 
 | Quantity | Figure | Target that measured it |
 |---|---|---|
-| Verilator builds of the three testbenches, in parallel | 437 s | `make test` |
+| Verilator builds of the three testbenches, in parallel | 437 to 1,307 s, depending on other load | `make test` |
 | Full-matrix top-level test in the simulator, compile and run | 17 to 98 s, 15 to 170 crossings per second | `make test` |
 | Full-matrix top-level test in Verilator, run only | 3 to 45 s, about 150 crossings per second | `make test` |
 | Lint of both builds, and the elaboration check | 37 s and 14 s | `make lint`, `make elab` |
@@ -129,6 +129,9 @@ Every feature not yet built, test not yet passing and check not yet run is liste
   design occupancy, no hit loss at design occupancy, exact overflow counts at three times design
   occupancy, no busy at twice design occupancy with four-crossing windows and two lanes) are not yet
   measured, nor is the mean event size.
+- `bash .ci/run` took 29 minutes on 8 cores with other jobs running, over the ten-minute aim of
+  CI. Most of it is the full-matrix Verilator build, which gets two compile jobs while the unit
+  testbenches build beside it.
 - `make synth`, `make pnr`, the equivalence checks and the netlist test are not yet written.
 - Line and branch coverage and the SymbiYosys proofs are not yet part of CI. Of the 30 planted faults,
   25 are not yet run in CI (see above).
