@@ -10,6 +10,7 @@ NPROC         ?= $(shell nproc)
 TOP           := lroc_top
 WAIVERS       := rtl/lint_waivers.vlt
 MODEL_TIMEOUT ?= 300
+TEST_LIST     ?= dv/tests.list
 
 # -----------------------------------------------------------------------------
 # Shipped builds
@@ -79,7 +80,7 @@ $(BUILDS:%=elab-%): elab-%:
 # Tests
 # -----------------------------------------------------------------------------
 test:
-	@bash dv/run_tests.sh dv/tests.list $(BUILD)
+	@bash dv/run_tests.sh $(TEST_LIST) $(BUILD)
 
 # -----------------------------------------------------------------------------
 # Protocol models

@@ -29,6 +29,7 @@ declare -A builds=() seen=()
 count=0
 while read -r t_name t_sim t_top t_list t_args t_plus t_seed t_status t_extra; do
   [[ -z $t_name || $t_name == \#* ]] && continue
+  [[ -z ${TEST_FILTER:-} || $t_name =~ $TEST_FILTER ]] || continue
   where="$list: test $t_name"
   [[ $t_name =~ ^[A-Za-z0-9_.-]+$ ]] || { echo "$where: bad name"; exit 2; }
   [[ -z ${seen[$t_name]:-} ]] || { echo "$where: listed twice"; exit 2; }

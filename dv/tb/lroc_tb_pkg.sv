@@ -20,7 +20,15 @@ package lroc_tb_pkg;
   `include "lroc_tb_scoreboard.svh"
   `include "lroc_tb_env.svh"
   typedef class lroc_test_selftest;
+  typedef class lroc_tests_readout;
+  typedef class lroc_tests_errors;
+  typedef class lroc_tests_services;
+  typedef class lroc_tests_targets;
   `include "lroc_tb_tests.svh"
+  `include "lroc_tb_tests_readout.svh"
+  `include "lroc_tb_tests_errors.svh"
+  `include "lroc_tb_tests_services.svh"
+  `include "lroc_tb_tests_targets.svh"
   `include "lroc_tb_selftest.svh"
 
 endpackage

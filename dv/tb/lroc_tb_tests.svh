@@ -591,7 +591,14 @@ class lroc_tests;
       "random_traffic":  begin lroc_test_random t = new; return t; end
       "latency_write":   begin lroc_test_latency_write t = new; return t; end
       "selftest":        begin lroc_test_selftest t = new; return t; end
-      default:           return null;
+      default: begin
+        lroc_test t;
+        t = lroc_tests_readout::create(name);
+        if (t == null) t = lroc_tests_errors::create(name);
+        if (t == null) t = lroc_tests_services::create(name);
+        if (t == null) t = lroc_tests_targets::create(name);
+        return t;
+      end
     endcase
   endfunction
 endclass
