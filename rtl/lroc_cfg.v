@@ -15,20 +15,20 @@ module lroc_cfg #(
     input  wire [                       `LROC_RDATA16_W-1:0] s_reg_wdata,
     output wire [                         `LROC_STAMP_W-1:0] cfg_latency,
     output wire [                         `LROC_STAMP_W-1:0] cfg_latency_eff,
-    output wire [                                       1:0] cfg_window,
+    output wire [`LROC_WINDOW_W-1:0] cfg_window,
     output wire                                              cfg_request_mode,
-    output wire [                                      15:0] cfg_timeout,
+    output wire [`LROC_TIMEOUT_W-1:0] cfg_timeout,
     output wire [                        `LROC_HITCAP_W-1:0] cfg_hit_cap,
-    output wire [                                       7:0] cfg_pack_hold,
-    output wire [                                       1:0] cfg_lanes,
+    output wire [`LROC_PACK_HOLD_W-1:0] cfg_pack_hold,
+    output wire [`LROC_LANE_CNT_W-1:0] cfg_lanes,
     output wire [                                 N_COL-1:0] cfg_col_mask,
     output wire [                          `LROC_BCNT_W-1:0] cfg_orbit,
     output wire                                              cfg_inj_auto,
-    output wire [                                       8:0] cfg_inj_coarse,
-    output wire [                                       3:0] cfg_inj_fine,
-    output wire [                                       7:0] cfg_inj_width,
-    output wire [                                      15:0] cfg_mon_interval,
-    output wire [                                      15:0] cfg_dsy_interval,
+    output wire [`LROC_INJ_COARSE_W-1:0] cfg_inj_coarse,
+    output wire [`LROC_INJ_FINE_W-1:0] cfg_inj_fine,
+    output wire [`LROC_INJ_WIDTH_W-1:0] cfg_inj_width,
+    output wire [`LROC_MON_INTERVAL_W-1:0] cfg_mon_interval,
+    output wire [`LROC_DSY_INTERVAL_W-1:0] cfg_dsy_interval,
     output wire                                              latency_written,
     output wire                                              orbit_written,
     output wire                                              correction,
@@ -37,11 +37,11 @@ module lroc_cfg #(
     output wire [                         `LROC_RADDR_W-1:0] m_mon_addr,
     output wire [                       `LROC_RDATA16_W-1:0] m_mon_wdata,
     input  wire [                       `LROC_RDATA16_W-1:0] s_mon_rdata,
-    output wire [                                      25:0] cw_cfg,
+    output wire [`LROC_CW_CFG_W-1:0] cw_cfg,
     input  wire [                                 N_COL-1:0] col_rvalid,
     input  wire [                   N_COL*`LROC_RDATA_W-1:0] col_rdata,
     input  wire                                              s_stamp_req_valid,
-    input  wire [`LROC_CCOL_W+`LROC_RROW_W+`LROC_RCOL_W-1:0] s_stamp_req_region,
+    input  wire [`LROC_REGION_ADDR_W-1:0] s_stamp_req_region,
     output wire                                              s_stamp_req_ready,
     output wire                                              m_stamp_rsp_valid,
     output wire [                         `LROC_STAMP_W-1:0] m_stamp_rsp_data,
@@ -53,13 +53,13 @@ module lroc_cfg #(
 
   localparam DATA_W = `LROC_RDATA16_W;
   localparam ADDR_W = `LROC_RADDR_W;
-  localparam REGION_W = `LROC_CCOL_W + `LROC_RROW_W + `LROC_RCOL_W;
-  localparam CW_CFG_W = 26;
+  localparam REGION_W = `LROC_REGION_ADDR_W;
+  localparam CW_CFG_W = `LROC_CW_CFG_W;
   localparam CW_CFG_LSB = `LROC_CW_W - CW_CFG_W;
-  localparam OP_W = 3;
+  localparam OP_W = `LROC_CFG_OP_W;
   localparam RDATA_W = `LROC_RDATA_W;
   localparam MASK_W = 2 * DATA_W;
-  localparam INJ_DELAY_W = 13;
+  localparam INJ_DELAY_W = `LROC_INJ_FINE_W + `LROC_INJ_COARSE_W;
   localparam [`LROC_STAMP_W-1:0] LAT_OFFSET = `LROC_LAT_OFFSET;
   localparam [`LROC_PHASE_W-1:0] PHASE_CAPTURE = 4'd0;
 
@@ -83,20 +83,20 @@ module lroc_cfg #(
   // Triplicated registers
   // ---------------------------------------------------------------------------
   wire [ `LROC_STAMP_W-1:0] latency_q;
-  wire [               1:0] window_q;
+  wire [`LROC_WINDOW_W-1:0] window_q;
   wire                      mode_q;
-  wire [              15:0] timeout_q;
+  wire [`LROC_TIMEOUT_W-1:0] timeout_q;
   wire [`LROC_HITCAP_W-1:0] hit_cap_q;
-  wire [               7:0] pack_hold_q;
-  wire [               1:0] lanes_q;
+  wire [`LROC_PACK_HOLD_W-1:0] pack_hold_q;
+  wire [`LROC_LANE_CNT_W-1:0] lanes_q;
   wire [              15:0] colmask_lo_q;
   wire [              15:0] colmask_hi_q;
   wire [  `LROC_BCNT_W-1:0] orbit_q;
   wire                      inj_ctrl_q;
   wire [   INJ_DELAY_W-1:0] inj_delay_q;
-  wire [               7:0] inj_width_q;
-  wire [              15:0] mon_interval_q;
-  wire [              15:0] dsy_interval_q;
+  wire [`LROC_INJ_WIDTH_W-1:0] inj_width_q;
+  wire [`LROC_MON_INTERVAL_W-1:0] mon_interval_q;
+  wire [`LROC_DSY_INTERVAL_W-1:0] dsy_interval_q;
   wire [              15:0] pix_addr_q;
   wire [`LROC_PIXCFG_W-1:0] pix_data_q;
   wire [          OP_W-1:0] pix_cmd_q;
@@ -115,7 +115,7 @@ module lroc_cfg #(
   );
 
   lroc_tmr #(
-      .WIDTH      (2),
+      .WIDTH      (`LROC_WINDOW_W),
       .RESET_VALUE(2'd0)
   ) u_window (
       .clk      (clk_per),
@@ -139,7 +139,7 @@ module lroc_cfg #(
   );
 
   lroc_tmr #(
-      .WIDTH      (16),
+      .WIDTH      (`LROC_TIMEOUT_W),
       .RESET_VALUE(`LROC_TIMEOUT_RESET)
   ) u_timeout (
       .clk      (clk_per),
@@ -163,7 +163,7 @@ module lroc_cfg #(
   );
 
   lroc_tmr #(
-      .WIDTH      (8),
+      .WIDTH      (`LROC_PACK_HOLD_W),
       .RESET_VALUE(`LROC_PACK_HOLD_RESET)
   ) u_pack_hold (
       .clk      (clk_per),
@@ -175,7 +175,7 @@ module lroc_cfg #(
   );
 
   lroc_tmr #(
-      .WIDTH      (2),
+      .WIDTH      (`LROC_LANE_CNT_W),
       .RESET_VALUE(2'd0)
   ) u_lanes (
       .clk      (clk_per),
@@ -248,7 +248,7 @@ module lroc_cfg #(
   );
 
   lroc_tmr #(
-      .WIDTH      (8),
+      .WIDTH      (`LROC_INJ_WIDTH_W),
       .RESET_VALUE(8'd0)
   ) u_inj_width (
       .clk      (clk_per),
@@ -260,7 +260,7 @@ module lroc_cfg #(
   );
 
   lroc_tmr #(
-      .WIDTH      (16),
+      .WIDTH      (`LROC_MON_INTERVAL_W),
       .RESET_VALUE(16'd0)
   ) u_mon_interval (
       .clk      (clk_per),
@@ -272,7 +272,7 @@ module lroc_cfg #(
   );
 
   lroc_tmr #(
-      .WIDTH      (16),
+      .WIDTH      (`LROC_DSY_INTERVAL_W),
       .RESET_VALUE(`LROC_DSY_RESET)
   ) u_dsy_interval (
       .clk      (clk_per),

@@ -7,7 +7,7 @@ module lroc_cmd (
     input  wire                       clk_per,
     input  wire                       rst_per,
     input  wire [  `LROC_PHASE_W-1:0] bx_phase,
-    input  wire [                3:0] cmd_i,
+    input  wire [`LROC_CMD_W-1:0] cmd_i,
     output wire                       locked,
     output wire                       bad_frame,
     output wire                       m_trig_valid,
@@ -24,7 +24,7 @@ module lroc_cmd (
     output wire [`LROC_RDATA16_W-1:0] m_reg_wdata
 );
 
-  localparam NIBBLE_W = 4;
+  localparam NIBBLE_W = `LROC_CMD_W;
   localparam FRAME_W = `LROC_FRAME_W;
   localparam CANDIDATES = 4;
   localparam WINDOW_W = FRAME_W + CANDIDATES;

@@ -20,6 +20,7 @@
 `define LROC_PIX_PER_COL      1536
 `define LROC_PIXCOLS_PER_CCOL 8
 `define LROC_PIXROWS          192
+`define LROC_REGION_ADDR_W     (`LROC_CCOL_W + `LROC_RROW_W + `LROC_RCOL_W)
 
 // -----------------------------------------------------------------------------
 // Region buffer
@@ -89,7 +90,13 @@
 `define LROC_CW_CFG_PIX       47:46
 `define LROC_CW_CFG_DATA      54:48
 
+// control word parts, trigger table, resync and configuration
+`define LROC_CW_TRIG_W        (`LROC_CW_RELOAD)
+`define LROC_CW_RELOAD_W      (`LROC_CW_RELOAD_FLUSH + 1 - `LROC_CW_RELOAD)
+`define LROC_CW_CFG_W         (`LROC_CW_W - `LROC_CW_RELOAD_FLUSH - 1)
+
 // tag operations
+`define LROC_OP_W             3
 `define LROC_OP_NONE          3'd0
 `define LROC_OP_DRAIN         3'd1
 `define LROC_OP_DROP_ONE      3'd2
@@ -97,6 +104,7 @@
 `define LROC_OP_DROP_ALL      3'd4
 
 // configuration accesses
+`define LROC_CFG_OP_W         3
 `define LROC_CFG_NONE         3'd0
 `define LROC_CFG_WR_PIXEL     3'd1
 `define LROC_CFG_WR_CCOL      3'd2
@@ -134,6 +142,7 @@
 // Command frames
 // -----------------------------------------------------------------------------
 `define LROC_FRAME_W          16
+`define LROC_CMD_W            4
 `define LROC_FR_CODE          15:12
 `define LROC_FR_PAYLOAD       11:2
 `define LROC_FR_PARITY        1:0
@@ -237,6 +246,17 @@
 `define LROC_RDATA16_W        16
 `define LROC_CHIP_ID          16'h1E01
 
+// configuration fields
+`define LROC_WINDOW_W         `LROC_OFFSET_W
+`define LROC_TIMEOUT_W        16
+`define LROC_PACK_HOLD_W      8
+`define LROC_LANE_CNT_W       2
+`define LROC_INJ_COARSE_W     9
+`define LROC_INJ_FINE_W       4
+`define LROC_INJ_WIDTH_W      8
+`define LROC_MON_INTERVAL_W   16
+`define LROC_DSY_INTERVAL_W   16
+
 `define LROC_REG_ID           8'h00
 `define LROC_REG_LATENCY      8'h01
 `define LROC_REG_WINDOW       8'h02
@@ -295,5 +315,6 @@
 `define LROC_ST_BC_SYNCED     4
 
 `define LROC_CNT_W            16
+`define LROC_CNT_EVENTS       12
 
 `endif

@@ -9,7 +9,7 @@ module lroc_evb_pack #(
     input  wire                     clk_per,
     input  wire                     rst_per,
     input  wire [`LROC_PHASE_W-1:0] bx_phase,
-    input  wire [              7:0] cfg_pack_hold,
+    input  wire [`LROC_PACK_HOLD_W-1:0] cfg_pack_hold,
     input  wire                     s_item_valid,
     input  wire [       ITEM_W-1:0] s_item_data,
     output wire                     s_item_ready,
@@ -25,7 +25,7 @@ module lroc_evb_pack #(
   localparam REC_W = 51;
   localparam LEN_W = 6;
   localparam POS_W = 6;
-  localparam HOLD_W = 8;
+  localparam HOLD_W = `LROC_PACK_HOLD_W;
   localparam [HOLD_W-1:0] HOLD_MAX = {HOLD_W{1'b1}};
 
   // hit record

@@ -27,11 +27,11 @@ module lroc_mon #(
     input  wire [                         `LROC_STAMP_W-1:0] cfg_latency_eff,
     input  wire [                          `LROC_BCNT_W-1:0] cfg_orbit,
     input  wire                                              cfg_inj_auto,
-    input  wire [                                       8:0] cfg_inj_coarse,
-    input  wire [                                       3:0] cfg_inj_fine,
-    input  wire [                                       7:0] cfg_inj_width,
-    input  wire [                                      15:0] cfg_mon_interval,
-    input  wire [                                      15:0] cfg_dsy_interval,
+    input  wire [`LROC_INJ_COARSE_W-1:0] cfg_inj_coarse,
+    input  wire [`LROC_INJ_FINE_W-1:0] cfg_inj_fine,
+    input  wire [`LROC_INJ_WIDTH_W-1:0] cfg_inj_width,
+    input  wire [`LROC_MON_INTERVAL_W-1:0] cfg_mon_interval,
+    input  wire [`LROC_DSY_INTERVAL_W-1:0] cfg_dsy_interval,
     input  wire                                              latency_written,
     input  wire                                              orbit_written,
     input  wire                                              correction,
@@ -41,7 +41,7 @@ module lroc_mon #(
     input  wire [                       `LROC_RDATA16_W-1:0] s_mon_wdata,
     output wire [                       `LROC_RDATA16_W-1:0] m_mon_rdata,
     output wire                                              m_stamp_req_valid,
-    output wire [`LROC_CCOL_W+`LROC_RROW_W+`LROC_RCOL_W-1:0] m_stamp_req_region,
+    output wire [`LROC_REGION_ADDR_W-1:0] m_stamp_req_region,
     input  wire                                              m_stamp_req_ready,
     input  wire                                              s_stamp_rsp_valid,
     input  wire [                         `LROC_STAMP_W-1:0] s_stamp_rsp_data,
@@ -52,7 +52,7 @@ module lroc_mon #(
     output wire                                              desync,
     output wire                                              gap,
     output wire                                              inj_trig,
-    output wire [                                      10:0] cw_reload,
+    output wire [`LROC_CW_RELOAD_W-1:0] cw_reload,
     output wire                                              inj_pulse,
     input  wire                                              s_rb_valid,
     input  wire [                         `LROC_RADDR_W-1:0] s_rb_addr,
@@ -138,7 +138,7 @@ module lroc_mon #(
   // ---------------------------------------------------------------------------
   // Counters
   // ---------------------------------------------------------------------------
-  wire [      11:0] events;
+  wire [`LROC_CNT_EVENTS-1:0] events;
   wire              sample;
   wire              clear;
   wire [ CNT_W-1:0] rd_count;

@@ -9,7 +9,7 @@ module lroc_mon_cnt #(
     input  wire                              clk_per,
     input  wire                              rst_per,
     input  wire                              clear,
-    input  wire [                      11:0] events,
+    input  wire [`LROC_CNT_EVENTS-1:0] events,
     input  wire                              loss_sample,
     input  wire [N_COL*`LROC_COL_LOSS_W-1:0] col_loss,
     input  wire [         `LROC_RADDR_W-1:0] rd_addr,
@@ -22,7 +22,7 @@ module lroc_mon_cnt #(
   localparam SUM_W = CNT_W + 1;
   localparam LOSS_W = `LROC_COL_LOSS_W;
   localparam ADDR_W = `LROC_RADDR_W;
-  localparam EVENTS = 12;
+  localparam EVENTS = `LROC_CNT_EVENTS;
   localparam [ADDR_W-1:0] EVENT_BASE = `LROC_REG_CNT_FRAMES;
   localparam [ADDR_W-1:0] LOSS_BASE = `LROC_REG_CNT_LOSS0;
   localparam [CNT_W-1:0] CNT_MAX = {CNT_W{1'b1}};

@@ -9,17 +9,17 @@ module lroc_mon_inj (
     input  wire [`LROC_PHASE_W-1:0] bx_phase,
     input  wire                     inject,
     input  wire                     cfg_inj_auto,
-    input  wire [              8:0] cfg_inj_coarse,
-    input  wire [              3:0] cfg_inj_fine,
-    input  wire [              7:0] cfg_inj_width,
+    input  wire [`LROC_INJ_COARSE_W-1:0] cfg_inj_coarse,
+    input  wire [`LROC_INJ_FINE_W-1:0] cfg_inj_fine,
+    input  wire [`LROC_INJ_WIDTH_W-1:0] cfg_inj_width,
     input  wire [`LROC_STAMP_W-1:0] cfg_latency,
     output wire                     inj_pulse,
     output wire                     inj_trig
 );
 
   localparam PHASE_W = `LROC_PHASE_W;
-  localparam COARSE_W = 9;
-  localparam WIDTH_W = 8;
+  localparam COARSE_W = `LROC_INJ_COARSE_W;
+  localparam WIDTH_W = `LROC_INJ_WIDTH_W;
   localparam XCNT_W = 11;
   localparam [PHASE_W-1:0] PHASE_RELEASE = `LROC_PHASE_CMD - 4'd1;
   localparam [XCNT_W-1:0] ONE = 1;

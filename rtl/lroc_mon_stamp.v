@@ -13,13 +13,13 @@ module lroc_mon_stamp #(
     input  wire                                              bcr,
     input  wire                                              latency_written,
     input  wire [                         `LROC_STAMP_W-1:0] cfg_latency_eff,
-    input  wire [                                      15:0] cfg_dsy_interval,
+    input  wire [`LROC_DSY_INTERVAL_W-1:0] cfg_dsy_interval,
     output wire                                              m_stamp_req_valid,
-    output wire [`LROC_CCOL_W+`LROC_RROW_W+`LROC_RCOL_W-1:0] m_stamp_req_region,
+    output wire [`LROC_REGION_ADDR_W-1:0] m_stamp_req_region,
     input  wire                                              m_stamp_req_ready,
     input  wire                                              s_stamp_rsp_valid,
     input  wire [                         `LROC_STAMP_W-1:0] s_stamp_rsp_data,
-    output wire [                                      10:0] cw_reload,
+    output wire [`LROC_CW_RELOAD_W-1:0] cw_reload,
     output wire                                              gap,
     output wire                                              desync,
     output wire                                              mismatch,
@@ -28,8 +28,8 @@ module lroc_mon_stamp #(
 
   localparam STAMP_W = `LROC_STAMP_W;
   localparam SPAN_W = STAMP_W + 1;
-  localparam INTERVAL_W = 16;
-  localparam RELOAD_W = 11;
+  localparam INTERVAL_W = `LROC_DSY_INTERVAL_W;
+  localparam RELOAD_W = `LROC_CW_RELOAD_W;
   localparam RL_VALID = 0;
   localparam RL_STAMP = 1;
   localparam RL_FLUSH = `LROC_CW_RELOAD_FLUSH - `LROC_CW_RELOAD;

@@ -9,7 +9,7 @@ module lroc_mon_svc #(
     input  wire                       clk_per,
     input  wire                       rst_per,
     input  wire [  `LROC_PHASE_W-1:0] bx_phase,
-    input  wire [               15:0] cfg_mon_interval,
+    input  wire [`LROC_MON_INTERVAL_W-1:0] cfg_mon_interval,
     input  wire [`LROC_RDATA16_W-1:0] status,
     input  wire [   `LROC_BCNT_W-1:0] bcnt_now,
     output wire [  `LROC_RADDR_W-1:0] cnt_addr,
@@ -30,7 +30,7 @@ module lroc_mon_svc #(
   localparam DEPTH = 4;
   localparam PTR_W = 2;
   localparam COUNT_W = 3;
-  localparam INTERVAL_W = 16;
+  localparam INTERVAL_W = `LROC_MON_INTERVAL_W;
   localparam [COUNT_W-1:0] DEPTH_N = DEPTH;
   localparam [ADDR_W-1:0] EVENT_FIRST = `LROC_REG_CNT_FRAMES;
   localparam [ADDR_W-1:0] EVENT_LAST = `LROC_REG_CNT_TRUNC;

@@ -10,7 +10,7 @@ module lroc_top #(
     input  wire                                       clk_bx,
     input  wire                                       rst_per_n,
     input  wire                                       rst_bx_n,
-    input  wire [                                3:0] cmd_i,
+    input  wire [`LROC_CMD_W-1:0] cmd_i,
     input  wire [       N_COL*`LROC_PIX_PER_COL-1:0] disc_i,
     output wire [       N_COL*`LROC_PIX_PER_COL-1:0] inj_o,
     output wire [N_COL*`LROC_PIX_PER_COL*`LROC_TRIM_W-1:0] trim_o,
@@ -18,9 +18,9 @@ module lroc_top #(
     output wire                                       busy_o
 );
 
-  localparam CW_TRIG_W = 18;
-  localparam CW_RELOAD_W = 11;
-  localparam CW_CFG_W = 26;
+  localparam CW_TRIG_W = `LROC_CW_TRIG_W;
+  localparam CW_RELOAD_W = `LROC_CW_RELOAD_W;
+  localparam CW_CFG_W = `LROC_CW_CFG_W;
 
   // ---------------------------------------------------------------------------
   // Resets and crossing phase
@@ -96,20 +96,20 @@ module lroc_top #(
   // ---------------------------------------------------------------------------
   wire [ `LROC_STAMP_W-1:0]     cfg_latency;
   wire [ `LROC_STAMP_W-1:0]     cfg_latency_eff;
-  wire [                1:0]    cfg_window;
+  wire [`LROC_WINDOW_W-1:0] cfg_window;
   wire                          cfg_request_mode;
-  wire [               15:0]    cfg_timeout;
+  wire [`LROC_TIMEOUT_W-1:0] cfg_timeout;
   wire [`LROC_HITCAP_W-1:0]     cfg_hit_cap;
-  wire [                7:0]    cfg_pack_hold;
-  wire [                1:0]    cfg_lanes;
+  wire [`LROC_PACK_HOLD_W-1:0] cfg_pack_hold;
+  wire [`LROC_LANE_CNT_W-1:0] cfg_lanes;
   wire [         N_COL-1:0]     cfg_col_mask;
   wire [  `LROC_BCNT_W-1:0]     cfg_orbit;
   wire                          cfg_inj_auto;
-  wire [                8:0]    cfg_inj_coarse;
-  wire [                3:0]    cfg_inj_fine;
-  wire [                7:0]    cfg_inj_width;
-  wire [               15:0]    cfg_mon_interval;
-  wire [               15:0]    cfg_dsy_interval;
+  wire [`LROC_INJ_COARSE_W-1:0] cfg_inj_coarse;
+  wire [`LROC_INJ_FINE_W-1:0] cfg_inj_fine;
+  wire [`LROC_INJ_WIDTH_W-1:0] cfg_inj_width;
+  wire [`LROC_MON_INTERVAL_W-1:0] cfg_mon_interval;
+  wire [`LROC_DSY_INTERVAL_W-1:0] cfg_dsy_interval;
   wire                          cfg_latency_written;
   wire                          cfg_orbit_written;
   wire                          cfg_correction;
@@ -122,7 +122,7 @@ module lroc_top #(
   wire [         N_COL-1:0]     col_rvalid;
   wire [N_COL*`LROC_RDATA_W-1:0] col_rdata;
   wire                          stamp_req_valid;
-  wire [`LROC_CCOL_W+`LROC_RROW_W+`LROC_RCOL_W-1:0] stamp_req_region;
+  wire [`LROC_REGION_ADDR_W-1:0] stamp_req_region;
   wire                          stamp_req_ready;
   wire                          stamp_rsp_valid;
   wire [ `LROC_STAMP_W-1:0]     stamp_rsp_data;

@@ -21,11 +21,11 @@ module lroc_trig #(
     input  wire                     bc_err,
     input  wire                     desync,
     input  wire                     gap,
-    input  wire [              1:0] cfg_window,
+    input  wire [`LROC_WINDOW_W-1:0] cfg_window,
     input  wire                     cfg_request_mode,
-    input  wire [             15:0] cfg_timeout,
+    input  wire [`LROC_TIMEOUT_W-1:0] cfg_timeout,
     input  wire [        N_COL-1:0] col_done,
-    output wire [             17:0] cw_trig,
+    output wire [`LROC_CW_TRIG_W-1:0] cw_trig,
     output wire                     m_ev_valid,
     output wire [  `LROC_EVD_W-1:0] m_ev_desc,
     input  wire                     m_ev_ready,
@@ -146,7 +146,7 @@ module lroc_trig #(
   wire                    drop_due;
   wire [       TAG_W-1:0] drop_due_tag;
   wire                    mrst_cross;
-  wire [             2:0] op;
+  wire [`LROC_OP_W-1:0] op;
   wire [       TAG_W-1:0] op_tag;
   reg                     push_reg;
   reg  [       TAG_W-1:0] push_tag_reg;

@@ -24,7 +24,7 @@ module lroc_trig_drain #(
     output wire                     drop_due,
     output wire [  `LROC_TAG_W-1:0] drop_due_tag,
     output wire                     mrst_cross,
-    output wire [              2:0] op,
+    output wire [`LROC_OP_W-1:0] op,
     output wire [  `LROC_TAG_W-1:0] op_tag
 );
 
@@ -45,8 +45,8 @@ module lroc_trig_drain #(
   reg              cap_next;
   reg  [TAG_W-1:0] cap_tag_reg;
   reg  [TAG_W-1:0] cap_tag_next;
-  reg  [      2:0] op_reg;
-  reg  [      2:0] op_next;
+  reg  [`LROC_OP_W-1:0] op_reg;
+  reg  [`LROC_OP_W-1:0] op_next;
   reg  [TAG_W-1:0] op_tag_reg;
   reg  [TAG_W-1:0] op_tag_next;
   reg              drop_a_reg;

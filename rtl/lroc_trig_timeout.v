@@ -7,7 +7,7 @@ module lroc_trig_timeout (
     input  wire                     clk_per,
     input  wire                     rst_per,
     input  wire [`LROC_PHASE_W-1:0] bx_phase,
-    input  wire [             15:0] cfg_timeout,
+    input  wire [`LROC_TIMEOUT_W-1:0] cfg_timeout,
     input  wire                     flush,
     input  wire                     pop,
     input  wire                     unlink_valid,
@@ -23,7 +23,7 @@ module lroc_trig_timeout (
   // more than the 64 slots, and the head is the only slot that can be due.
   localparam TAGS = `LROC_TAGS;
   localparam TAG_W = `LROC_TAG_W;
-  localparam TIME_W = 16;
+  localparam TIME_W = `LROC_TIMEOUT_W;
   localparam COUNT_W = TAG_W + 1;
   localparam [`LROC_PHASE_W-1:0] PH_TICK = 4'd0;
   localparam [`LROC_PHASE_W-1:0] PH_HEAD = 4'd1;
