@@ -20,7 +20,7 @@
 `define LROC_PIX_PER_COL      1536
 `define LROC_PIXCOLS_PER_CCOL 8
 `define LROC_PIXROWS          192
-`define LROC_REGION_ADDR_W     (`LROC_CCOL_W + `LROC_RROW_W + `LROC_RCOL_W)
+`define LROC_REGION_ADDR_W    (`LROC_CCOL_W + `LROC_RROW_W + `LROC_RCOL_W)
 
 // -----------------------------------------------------------------------------
 // Region buffer
@@ -90,7 +90,7 @@
 `define LROC_CW_CFG_PIX       47:46
 `define LROC_CW_CFG_DATA      54:48
 
-// control word parts, trigger table, resync and configuration
+// control word parts (trigger, reload, configuration)
 `define LROC_CW_TRIG_W        (`LROC_CW_RELOAD)
 `define LROC_CW_RELOAD_W      (`LROC_CW_RELOAD_FLUSH + 1 - `LROC_CW_RELOAD)
 `define LROC_CW_CFG_W         (`LROC_CW_W - `LROC_CW_RELOAD_FLUSH - 1)
