@@ -79,7 +79,7 @@ module lroc_ccol (
     region_flush_reg <= rst_any_bx;
   end
 
-  wire [`LROC_OP_W-1:0] op;
+  wire [  `LROC_OP_W-1:0] op;
   wire [ `LROC_TAG_W-1:0] op_tag;
   wire [             2:0] cfg_op;
   wire [`LROC_RROW_W-1:0] cfg_rrow;

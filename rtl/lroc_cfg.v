@@ -6,49 +6,49 @@
 module lroc_cfg #(
     parameter N_COL = `LROC_NCOL_CHIP
 ) (
-    input  wire                                              clk_per,
-    input  wire                                              rst_per,
-    input  wire [                         `LROC_PHASE_W-1:0] bx_phase,
-    input  wire                                              s_reg_wr_valid,
-    input  wire                                              s_reg_rd_valid,
-    input  wire [                         `LROC_RADDR_W-1:0] s_reg_addr,
-    input  wire [                       `LROC_RDATA16_W-1:0] s_reg_wdata,
-    output wire [                         `LROC_STAMP_W-1:0] cfg_latency,
-    output wire [                         `LROC_STAMP_W-1:0] cfg_latency_eff,
-    output wire [`LROC_WINDOW_W-1:0] cfg_window,
-    output wire                                              cfg_request_mode,
-    output wire [`LROC_TIMEOUT_W-1:0] cfg_timeout,
-    output wire [                        `LROC_HITCAP_W-1:0] cfg_hit_cap,
-    output wire [`LROC_PACK_HOLD_W-1:0] cfg_pack_hold,
-    output wire [`LROC_LANE_CNT_W-1:0] cfg_lanes,
-    output wire [                                 N_COL-1:0] cfg_col_mask,
-    output wire [                          `LROC_BCNT_W-1:0] cfg_orbit,
-    output wire                                              cfg_inj_auto,
-    output wire [`LROC_INJ_COARSE_W-1:0] cfg_inj_coarse,
-    output wire [`LROC_INJ_FINE_W-1:0] cfg_inj_fine,
-    output wire [`LROC_INJ_WIDTH_W-1:0] cfg_inj_width,
+    input  wire                            clk_per,
+    input  wire                            rst_per,
+    input  wire [       `LROC_PHASE_W-1:0] bx_phase,
+    input  wire                            s_reg_wr_valid,
+    input  wire                            s_reg_rd_valid,
+    input  wire [       `LROC_RADDR_W-1:0] s_reg_addr,
+    input  wire [     `LROC_RDATA16_W-1:0] s_reg_wdata,
+    output wire [       `LROC_STAMP_W-1:0] cfg_latency,
+    output wire [       `LROC_STAMP_W-1:0] cfg_latency_eff,
+    output wire [      `LROC_WINDOW_W-1:0] cfg_window,
+    output wire                            cfg_request_mode,
+    output wire [     `LROC_TIMEOUT_W-1:0] cfg_timeout,
+    output wire [      `LROC_HITCAP_W-1:0] cfg_hit_cap,
+    output wire [   `LROC_PACK_HOLD_W-1:0] cfg_pack_hold,
+    output wire [    `LROC_LANE_CNT_W-1:0] cfg_lanes,
+    output wire [               N_COL-1:0] cfg_col_mask,
+    output wire [        `LROC_BCNT_W-1:0] cfg_orbit,
+    output wire                            cfg_inj_auto,
+    output wire [  `LROC_INJ_COARSE_W-1:0] cfg_inj_coarse,
+    output wire [    `LROC_INJ_FINE_W-1:0] cfg_inj_fine,
+    output wire [   `LROC_INJ_WIDTH_W-1:0] cfg_inj_width,
     output wire [`LROC_MON_INTERVAL_W-1:0] cfg_mon_interval,
     output wire [`LROC_DSY_INTERVAL_W-1:0] cfg_dsy_interval,
-    output wire                                              latency_written,
-    output wire                                              orbit_written,
-    output wire                                              correction,
-    output wire                                              m_mon_wr_valid,
-    output wire                                              m_mon_rd_valid,
-    output wire [                         `LROC_RADDR_W-1:0] m_mon_addr,
-    output wire [                       `LROC_RDATA16_W-1:0] m_mon_wdata,
-    input  wire [                       `LROC_RDATA16_W-1:0] s_mon_rdata,
-    output wire [`LROC_CW_CFG_W-1:0] cw_cfg,
-    input  wire [                                 N_COL-1:0] col_rvalid,
-    input  wire [                   N_COL*`LROC_RDATA_W-1:0] col_rdata,
-    input  wire                                              s_stamp_req_valid,
-    input  wire [`LROC_REGION_ADDR_W-1:0] s_stamp_req_region,
-    output wire                                              s_stamp_req_ready,
-    output wire                                              m_stamp_rsp_valid,
-    output wire [                         `LROC_STAMP_W-1:0] m_stamp_rsp_data,
-    output wire                                              m_rb_valid,
-    output wire [                         `LROC_RADDR_W-1:0] m_rb_addr,
-    output wire [                       `LROC_RDATA16_W-1:0] m_rb_data,
-    input  wire                                              m_rb_ready
+    output wire                            latency_written,
+    output wire                            orbit_written,
+    output wire                            correction,
+    output wire                            m_mon_wr_valid,
+    output wire                            m_mon_rd_valid,
+    output wire [       `LROC_RADDR_W-1:0] m_mon_addr,
+    output wire [     `LROC_RDATA16_W-1:0] m_mon_wdata,
+    input  wire [     `LROC_RDATA16_W-1:0] s_mon_rdata,
+    output wire [      `LROC_CW_CFG_W-1:0] cw_cfg,
+    input  wire [               N_COL-1:0] col_rvalid,
+    input  wire [ N_COL*`LROC_RDATA_W-1:0] col_rdata,
+    input  wire                            s_stamp_req_valid,
+    input  wire [ `LROC_REGION_ADDR_W-1:0] s_stamp_req_region,
+    output wire                            s_stamp_req_ready,
+    output wire                            m_stamp_rsp_valid,
+    output wire [       `LROC_STAMP_W-1:0] m_stamp_rsp_data,
+    output wire                            m_rb_valid,
+    output wire [       `LROC_RADDR_W-1:0] m_rb_addr,
+    output wire [     `LROC_RDATA16_W-1:0] m_rb_data,
+    input  wire                            m_rb_ready
 );
 
   localparam DATA_W = `LROC_RDATA16_W;
@@ -82,25 +82,25 @@ module lroc_cfg #(
   // ---------------------------------------------------------------------------
   // Triplicated registers
   // ---------------------------------------------------------------------------
-  wire [ `LROC_STAMP_W-1:0] latency_q;
-  wire [`LROC_WINDOW_W-1:0] window_q;
-  wire                      mode_q;
-  wire [`LROC_TIMEOUT_W-1:0] timeout_q;
-  wire [`LROC_HITCAP_W-1:0] hit_cap_q;
-  wire [`LROC_PACK_HOLD_W-1:0] pack_hold_q;
-  wire [`LROC_LANE_CNT_W-1:0] lanes_q;
-  wire [              15:0] colmask_lo_q;
-  wire [              15:0] colmask_hi_q;
-  wire [  `LROC_BCNT_W-1:0] orbit_q;
-  wire                      inj_ctrl_q;
-  wire [   INJ_DELAY_W-1:0] inj_delay_q;
-  wire [`LROC_INJ_WIDTH_W-1:0] inj_width_q;
+  wire [       `LROC_STAMP_W-1:0] latency_q;
+  wire [      `LROC_WINDOW_W-1:0] window_q;
+  wire                            mode_q;
+  wire [     `LROC_TIMEOUT_W-1:0] timeout_q;
+  wire [      `LROC_HITCAP_W-1:0] hit_cap_q;
+  wire [   `LROC_PACK_HOLD_W-1:0] pack_hold_q;
+  wire [    `LROC_LANE_CNT_W-1:0] lanes_q;
+  wire [                    15:0] colmask_lo_q;
+  wire [                    15:0] colmask_hi_q;
+  wire [        `LROC_BCNT_W-1:0] orbit_q;
+  wire                            inj_ctrl_q;
+  wire [         INJ_DELAY_W-1:0] inj_delay_q;
+  wire [   `LROC_INJ_WIDTH_W-1:0] inj_width_q;
   wire [`LROC_MON_INTERVAL_W-1:0] mon_interval_q;
   wire [`LROC_DSY_INTERVAL_W-1:0] dsy_interval_q;
-  wire [              15:0] pix_addr_q;
-  wire [`LROC_PIXCFG_W-1:0] pix_data_q;
-  wire [          OP_W-1:0] pix_cmd_q;
-  wire [              17:0] corrected;
+  wire [                    15:0] pix_addr_q;
+  wire [      `LROC_PIXCFG_W-1:0] pix_data_q;
+  wire [                OP_W-1:0] pix_cmd_q;
+  wire [                    17:0] corrected;
 
   lroc_tmr #(
       .WIDTH      (`LROC_STAMP_W),

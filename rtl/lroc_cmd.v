@@ -7,7 +7,7 @@ module lroc_cmd (
     input  wire                       clk_per,
     input  wire                       rst_per,
     input  wire [  `LROC_PHASE_W-1:0] bx_phase,
-    input  wire [`LROC_CMD_W-1:0] cmd_i,
+    input  wire [    `LROC_CMD_W-1:0] cmd_i,
     output wire                       locked,
     output wire                       bad_frame,
     output wire                       m_trig_valid,

@@ -10,7 +10,7 @@ module lroc_evb #(
     input  wire                              rst_per,
     input  wire [         `LROC_PHASE_W-1:0] bx_phase,
     input  wire [        `LROC_HITCAP_W-1:0] cfg_hit_cap,
-    input  wire [`LROC_PACK_HOLD_W-1:0] cfg_pack_hold,
+    input  wire [     `LROC_PACK_HOLD_W-1:0] cfg_pack_hold,
     input  wire                              s_ev_valid,
     input  wire [           `LROC_EVD_W-1:0] s_ev_desc,
     output wire                              s_ev_ready,

@@ -6,17 +6,17 @@
 module lroc_evb_pack #(
     parameter ITEM_W = 59
 ) (
-    input  wire                     clk_per,
-    input  wire                     rst_per,
-    input  wire [`LROC_PHASE_W-1:0] bx_phase,
+    input  wire                         clk_per,
+    input  wire                         rst_per,
+    input  wire [    `LROC_PHASE_W-1:0] bx_phase,
     input  wire [`LROC_PACK_HOLD_W-1:0] cfg_pack_hold,
-    input  wire                     s_item_valid,
-    input  wire [       ITEM_W-1:0] s_item_data,
-    output wire                     s_item_ready,
-    output wire                     m_block_valid,
-    output wire [`LROC_BLOCK_W-1:0] m_block_data,
-    input  wire                     m_block_ready,
-    output wire                     ev_done
+    input  wire                         s_item_valid,
+    input  wire [           ITEM_W-1:0] s_item_data,
+    output wire                         s_item_ready,
+    output wire                         m_block_valid,
+    output wire [    `LROC_BLOCK_W-1:0] m_block_data,
+    input  wire                         m_block_ready,
+    output wire                         ev_done
 );
 
   // item word

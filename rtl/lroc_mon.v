@@ -6,61 +6,61 @@
 module lroc_mon #(
     parameter N_COL = `LROC_NCOL_CHIP
 ) (
-    input  wire                                              clk_per,
-    input  wire                                              rst_per,
-    input  wire                                              rst_any_per,
-    input  wire [                         `LROC_PHASE_W-1:0] bx_phase,
-    input  wire                                              bcr,
-    input  wire                                              inject,
-    input  wire                                              bad_frame,
-    input  wire                                              locked,
-    input  wire                                              trig_busy,
-    input  wire                                              trig_lost,
-    input  wire                                              tag_err,
-    input  wire                                              req_err,
-    input  wire                                              timeout,
-    input  wire [                         `LROC_EVCNT_W-1:0] evcnt,
-    input  wire [                           `LROC_TAG_W-1:0] next_tag,
-    input  wire                                              marker_err,
-    input  wire                                              trunc,
-    input  wire [                         `LROC_STAMP_W-1:0] cfg_latency,
-    input  wire [                         `LROC_STAMP_W-1:0] cfg_latency_eff,
-    input  wire [                          `LROC_BCNT_W-1:0] cfg_orbit,
-    input  wire                                              cfg_inj_auto,
-    input  wire [`LROC_INJ_COARSE_W-1:0] cfg_inj_coarse,
-    input  wire [`LROC_INJ_FINE_W-1:0] cfg_inj_fine,
-    input  wire [`LROC_INJ_WIDTH_W-1:0] cfg_inj_width,
-    input  wire [`LROC_MON_INTERVAL_W-1:0] cfg_mon_interval,
-    input  wire [`LROC_DSY_INTERVAL_W-1:0] cfg_dsy_interval,
-    input  wire                                              latency_written,
-    input  wire                                              orbit_written,
-    input  wire                                              correction,
-    input  wire                                              s_mon_wr_valid,
-    input  wire                                              s_mon_rd_valid,
-    input  wire [                         `LROC_RADDR_W-1:0] s_mon_addr,
-    input  wire [                       `LROC_RDATA16_W-1:0] s_mon_wdata,
-    output wire [                       `LROC_RDATA16_W-1:0] m_mon_rdata,
-    output wire                                              m_stamp_req_valid,
-    output wire [`LROC_REGION_ADDR_W-1:0] m_stamp_req_region,
-    input  wire                                              m_stamp_req_ready,
-    input  wire                                              s_stamp_rsp_valid,
-    input  wire [                         `LROC_STAMP_W-1:0] s_stamp_rsp_data,
-    input  wire [                N_COL*`LROC_COL_LOSS_W-1:0] col_loss,
-    input  wire [                                 N_COL-1:0] col_stall,
-    output wire [                          `LROC_BCNT_W-1:0] bcnt,
-    output wire                                              bc_err,
-    output wire                                              desync,
-    output wire                                              gap,
-    output wire                                              inj_trig,
-    output wire [`LROC_CW_RELOAD_W-1:0] cw_reload,
-    output wire                                              inj_pulse,
-    input  wire                                              s_rb_valid,
-    input  wire [                         `LROC_RADDR_W-1:0] s_rb_addr,
-    input  wire [                       `LROC_RDATA16_W-1:0] s_rb_data,
-    output wire                                              s_rb_ready,
-    output wire                                              m_svc_valid,
-    output wire [                         `LROC_BLOCK_W-1:0] m_svc_block,
-    input  wire                                              m_svc_ready
+    input  wire                              clk_per,
+    input  wire                              rst_per,
+    input  wire                              rst_any_per,
+    input  wire [         `LROC_PHASE_W-1:0] bx_phase,
+    input  wire                              bcr,
+    input  wire                              inject,
+    input  wire                              bad_frame,
+    input  wire                              locked,
+    input  wire                              trig_busy,
+    input  wire                              trig_lost,
+    input  wire                              tag_err,
+    input  wire                              req_err,
+    input  wire                              timeout,
+    input  wire [         `LROC_EVCNT_W-1:0] evcnt,
+    input  wire [           `LROC_TAG_W-1:0] next_tag,
+    input  wire                              marker_err,
+    input  wire                              trunc,
+    input  wire [         `LROC_STAMP_W-1:0] cfg_latency,
+    input  wire [         `LROC_STAMP_W-1:0] cfg_latency_eff,
+    input  wire [          `LROC_BCNT_W-1:0] cfg_orbit,
+    input  wire                              cfg_inj_auto,
+    input  wire [    `LROC_INJ_COARSE_W-1:0] cfg_inj_coarse,
+    input  wire [      `LROC_INJ_FINE_W-1:0] cfg_inj_fine,
+    input  wire [     `LROC_INJ_WIDTH_W-1:0] cfg_inj_width,
+    input  wire [  `LROC_MON_INTERVAL_W-1:0] cfg_mon_interval,
+    input  wire [  `LROC_DSY_INTERVAL_W-1:0] cfg_dsy_interval,
+    input  wire                              latency_written,
+    input  wire                              orbit_written,
+    input  wire                              correction,
+    input  wire                              s_mon_wr_valid,
+    input  wire                              s_mon_rd_valid,
+    input  wire [         `LROC_RADDR_W-1:0] s_mon_addr,
+    input  wire [       `LROC_RDATA16_W-1:0] s_mon_wdata,
+    output wire [       `LROC_RDATA16_W-1:0] m_mon_rdata,
+    output wire                              m_stamp_req_valid,
+    output wire [   `LROC_REGION_ADDR_W-1:0] m_stamp_req_region,
+    input  wire                              m_stamp_req_ready,
+    input  wire                              s_stamp_rsp_valid,
+    input  wire [         `LROC_STAMP_W-1:0] s_stamp_rsp_data,
+    input  wire [N_COL*`LROC_COL_LOSS_W-1:0] col_loss,
+    input  wire [                 N_COL-1:0] col_stall,
+    output wire [          `LROC_BCNT_W-1:0] bcnt,
+    output wire                              bc_err,
+    output wire                              desync,
+    output wire                              gap,
+    output wire                              inj_trig,
+    output wire [     `LROC_CW_RELOAD_W-1:0] cw_reload,
+    output wire                              inj_pulse,
+    input  wire                              s_rb_valid,
+    input  wire [         `LROC_RADDR_W-1:0] s_rb_addr,
+    input  wire [       `LROC_RDATA16_W-1:0] s_rb_data,
+    output wire                              s_rb_ready,
+    output wire                              m_svc_valid,
+    output wire [         `LROC_BLOCK_W-1:0] m_svc_block,
+    input  wire                              m_svc_ready
 );
 
   localparam DATA_W = `LROC_RDATA16_W;
@@ -139,11 +139,11 @@ module lroc_mon #(
   // Counters
   // ---------------------------------------------------------------------------
   wire [`LROC_CNT_EVENTS-1:0] events;
-  wire              sample;
-  wire              clear;
-  wire [ CNT_W-1:0] rd_count;
-  wire [ADDR_W-1:0] block_addr;
-  wire [ CNT_W-1:0] block_count;
+  wire                        sample;
+  wire                        clear;
+  wire [           CNT_W-1:0] rd_count;
+  wire [          ADDR_W-1:0] block_addr;
+  wire [           CNT_W-1:0] block_count;
 
   assign sample = (bx_phase == PHASE_SAMPLE);
   assign clear = s_mon_wr_valid & (s_mon_addr == `LROC_REG_CNT_CLEAR) & s_mon_wdata[0];

@@ -9,7 +9,7 @@ module lroc_mon_cnt #(
     input  wire                              clk_per,
     input  wire                              rst_per,
     input  wire                              clear,
-    input  wire [`LROC_CNT_EVENTS-1:0] events,
+    input  wire [      `LROC_CNT_EVENTS-1:0] events,
     input  wire                              loss_sample,
     input  wire [N_COL*`LROC_COL_LOSS_W-1:0] col_loss,
     input  wire [         `LROC_RADDR_W-1:0] rd_addr,

@@ -4,17 +4,17 @@
 `include "lroc_defs.vh"
 
 module lroc_mon_inj (
-    input  wire                     clk_per,
-    input  wire                     rst_per,
-    input  wire [`LROC_PHASE_W-1:0] bx_phase,
-    input  wire                     inject,
-    input  wire                     cfg_inj_auto,
+    input  wire                          clk_per,
+    input  wire                          rst_per,
+    input  wire [     `LROC_PHASE_W-1:0] bx_phase,
+    input  wire                          inject,
+    input  wire                          cfg_inj_auto,
     input  wire [`LROC_INJ_COARSE_W-1:0] cfg_inj_coarse,
-    input  wire [`LROC_INJ_FINE_W-1:0] cfg_inj_fine,
-    input  wire [`LROC_INJ_WIDTH_W-1:0] cfg_inj_width,
-    input  wire [`LROC_STAMP_W-1:0] cfg_latency,
-    output wire                     inj_pulse,
-    output wire                     inj_trig
+    input  wire [  `LROC_INJ_FINE_W-1:0] cfg_inj_fine,
+    input  wire [ `LROC_INJ_WIDTH_W-1:0] cfg_inj_width,
+    input  wire [     `LROC_STAMP_W-1:0] cfg_latency,
+    output wire                          inj_pulse,
+    output wire                          inj_trig
 );
 
   localparam PHASE_W = `LROC_PHASE_W;

@@ -6,24 +6,24 @@
 module lroc_mon_stamp #(
     parameter N_COL = `LROC_NCOL_CHIP
 ) (
-    input  wire                                              clk_per,
-    input  wire                                              rst_per,
-    input  wire                                              rst_any_per,
-    input  wire [                         `LROC_PHASE_W-1:0] bx_phase,
-    input  wire                                              bcr,
-    input  wire                                              latency_written,
-    input  wire [                         `LROC_STAMP_W-1:0] cfg_latency_eff,
+    input  wire                            clk_per,
+    input  wire                            rst_per,
+    input  wire                            rst_any_per,
+    input  wire [       `LROC_PHASE_W-1:0] bx_phase,
+    input  wire                            bcr,
+    input  wire                            latency_written,
+    input  wire [       `LROC_STAMP_W-1:0] cfg_latency_eff,
     input  wire [`LROC_DSY_INTERVAL_W-1:0] cfg_dsy_interval,
-    output wire                                              m_stamp_req_valid,
-    output wire [`LROC_REGION_ADDR_W-1:0] m_stamp_req_region,
-    input  wire                                              m_stamp_req_ready,
-    input  wire                                              s_stamp_rsp_valid,
-    input  wire [                         `LROC_STAMP_W-1:0] s_stamp_rsp_data,
-    output wire [`LROC_CW_RELOAD_W-1:0] cw_reload,
-    output wire                                              gap,
-    output wire                                              desync,
-    output wire                                              mismatch,
-    output wire                                              stamps_valid
+    output wire                            m_stamp_req_valid,
+    output wire [ `LROC_REGION_ADDR_W-1:0] m_stamp_req_region,
+    input  wire                            m_stamp_req_ready,
+    input  wire                            s_stamp_rsp_valid,
+    input  wire [       `LROC_STAMP_W-1:0] s_stamp_rsp_data,
+    output wire [   `LROC_CW_RELOAD_W-1:0] cw_reload,
+    output wire                            gap,
+    output wire                            desync,
+    output wire                            mismatch,
+    output wire                            stamps_valid
 );
 
   localparam STAMP_W = `LROC_STAMP_W;

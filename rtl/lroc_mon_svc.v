@@ -6,21 +6,21 @@
 module lroc_mon_svc #(
     parameter N_COL = `LROC_NCOL_CHIP
 ) (
-    input  wire                       clk_per,
-    input  wire                       rst_per,
-    input  wire [  `LROC_PHASE_W-1:0] bx_phase,
+    input  wire                            clk_per,
+    input  wire                            rst_per,
+    input  wire [       `LROC_PHASE_W-1:0] bx_phase,
     input  wire [`LROC_MON_INTERVAL_W-1:0] cfg_mon_interval,
-    input  wire [`LROC_RDATA16_W-1:0] status,
-    input  wire [   `LROC_BCNT_W-1:0] bcnt_now,
-    output wire [  `LROC_RADDR_W-1:0] cnt_addr,
-    input  wire [    `LROC_CNT_W-1:0] cnt_value,
-    input  wire                       s_rb_valid,
-    input  wire [  `LROC_RADDR_W-1:0] s_rb_addr,
-    input  wire [`LROC_RDATA16_W-1:0] s_rb_data,
-    output wire                       s_rb_ready,
-    output wire                       m_svc_valid,
-    output wire [  `LROC_BLOCK_W-1:0] m_svc_block,
-    input  wire                       m_svc_ready
+    input  wire [     `LROC_RDATA16_W-1:0] status,
+    input  wire [        `LROC_BCNT_W-1:0] bcnt_now,
+    output wire [       `LROC_RADDR_W-1:0] cnt_addr,
+    input  wire [         `LROC_CNT_W-1:0] cnt_value,
+    input  wire                            s_rb_valid,
+    input  wire [       `LROC_RADDR_W-1:0] s_rb_addr,
+    input  wire [     `LROC_RDATA16_W-1:0] s_rb_data,
+    output wire                            s_rb_ready,
+    output wire                            m_svc_valid,
+    output wire [       `LROC_BLOCK_W-1:0] m_svc_block,
+    input  wire                            m_svc_ready
 );
 
   localparam ADDR_W = `LROC_RADDR_W;

@@ -16,7 +16,7 @@ module lroc_region (
     input  wire                                         tb_valid,
     input  wire [                      `LROC_TAG_W-1:0] tb_tag,
     input  wire [                   `LROC_OFFSET_W-1:0] tb_offset,
-    input  wire [`LROC_OP_W-1:0] op,
+    input  wire [                       `LROC_OP_W-1:0] op,
     input  wire [                      `LROC_TAG_W-1:0] op_tag,
     input  wire                                         reload,
     input  wire [                    `LROC_STAMP_W-1:0] reload_stamp,

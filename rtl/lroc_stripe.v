@@ -6,7 +6,7 @@
 module lroc_stripe (
     input  wire                                 clk_per,
     input  wire                                 rst_per,
-    input  wire [`LROC_LANE_CNT_W-1:0] cfg_lanes,
+    input  wire [         `LROC_LANE_CNT_W-1:0] cfg_lanes,
     input  wire                                 s_block_valid,
     input  wire [            `LROC_BLOCK_W-1:0] s_block_data,
     output wire                                 s_block_ready,
@@ -15,15 +15,15 @@ module lroc_stripe (
     input  wire [              `LROC_LANES-1:0] m_lane_ready
 );
 
-  integer                   lane;
+  integer                        lane;
 
-  reg     [            1:0] sel_reg;
-  reg     [            1:0] sel_next;
+  reg     [                 1:0] sel_reg;
+  reg     [                 1:0] sel_next;
   reg     [`LROC_LANE_CNT_W-1:0] lanes_reg;
-  reg     [`LROC_LANES-1:0] lane_valid;
+  reg     [     `LROC_LANES-1:0] lane_valid;
 
-  wire                      steady;
-  wire                      deal;
+  wire                           steady;
+  wire                           deal;
 
   // ---------------------------------------------------------------------------
   // Dealing

@@ -6,16 +6,16 @@
 module lroc_top #(
     parameter N_COL = `LROC_NCOL_CHIP
 ) (
-    input  wire                                       clk_per,
-    input  wire                                       clk_bx,
-    input  wire                                       rst_per_n,
-    input  wire                                       rst_bx_n,
-    input  wire [`LROC_CMD_W-1:0] cmd_i,
-    input  wire [       N_COL*`LROC_PIX_PER_COL-1:0] disc_i,
-    output wire [       N_COL*`LROC_PIX_PER_COL-1:0] inj_o,
+    input  wire                                            clk_per,
+    input  wire                                            clk_bx,
+    input  wire                                            rst_per_n,
+    input  wire                                            rst_bx_n,
+    input  wire [                         `LROC_CMD_W-1:0] cmd_i,
+    input  wire [             N_COL*`LROC_PIX_PER_COL-1:0] disc_i,
+    output wire [             N_COL*`LROC_PIX_PER_COL-1:0] inj_o,
     output wire [N_COL*`LROC_PIX_PER_COL*`LROC_TRIM_W-1:0] trim_o,
-    output wire [      `LROC_LANES*`LROC_LANE_W-1:0] lane_o,
-    output wire                                       busy_o
+    output wire [            `LROC_LANES*`LROC_LANE_W-1:0] lane_o,
+    output wire                                            busy_o
 );
 
   localparam CW_TRIG_W = `LROC_CW_TRIG_W;
@@ -25,12 +25,12 @@ module lroc_top #(
   // ---------------------------------------------------------------------------
   // Resets and crossing phase
   // ---------------------------------------------------------------------------
-  wire                          rst_per;
-  wire                          rst_bx;
-  wire                          rst_any_per;
-  wire                          rst_any_bx;
-  wire                          rst_bx_per;
-  wire [   `LROC_PHASE_W-1:0]   bx_phase;
+  wire                     rst_per;
+  wire                     rst_bx;
+  wire                     rst_any_per;
+  wire                     rst_any_bx;
+  wire                     rst_bx_per;
+  wire [`LROC_PHASE_W-1:0] bx_phase;
 
   lroc_rst u_rst (
       .clk_per    (clk_per),
@@ -55,81 +55,81 @@ module lroc_top #(
   // ---------------------------------------------------------------------------
   // Command decoder
   // ---------------------------------------------------------------------------
-  wire                          cmd_locked;
-  wire                          cmd_bad_frame;
-  wire                          cmd_trig_valid;
-  wire [     `LROC_TAG_W-1:0]   cmd_trig_tag;
-  wire                          cmd_req_valid;
-  wire [     `LROC_TAG_W-1:0]   cmd_req_tag;
-  wire                          cmd_clear;
-  wire                          cmd_bcr;
-  wire                          cmd_ecr;
-  wire                          cmd_inject;
-  wire                          cmd_reg_wr_valid;
-  wire                          cmd_reg_rd_valid;
-  wire [   `LROC_RADDR_W-1:0]   cmd_reg_addr;
-  wire [  `LROC_RDATA16_W-1:0]  cmd_reg_wdata;
+  wire                       cmd_locked;
+  wire                       cmd_bad_frame;
+  wire                       cmd_trig_valid;
+  wire [    `LROC_TAG_W-1:0] cmd_trig_tag;
+  wire                       cmd_req_valid;
+  wire [    `LROC_TAG_W-1:0] cmd_req_tag;
+  wire                       cmd_clear;
+  wire                       cmd_bcr;
+  wire                       cmd_ecr;
+  wire                       cmd_inject;
+  wire                       cmd_reg_wr_valid;
+  wire                       cmd_reg_rd_valid;
+  wire [  `LROC_RADDR_W-1:0] cmd_reg_addr;
+  wire [`LROC_RDATA16_W-1:0] cmd_reg_wdata;
 
   lroc_cmd u_cmd (
-      .clk_per         (clk_per),
-      .rst_per         (rst_per),
-      .bx_phase        (bx_phase),
-      .cmd_i           (cmd_i),
-      .locked          (cmd_locked),
-      .bad_frame       (cmd_bad_frame),
-      .m_trig_valid    (cmd_trig_valid),
-      .m_trig_tag      (cmd_trig_tag),
-      .m_req_valid     (cmd_req_valid),
-      .m_req_tag       (cmd_req_tag),
-      .clear           (cmd_clear),
-      .bcr             (cmd_bcr),
-      .ecr             (cmd_ecr),
-      .inject          (cmd_inject),
-      .m_reg_wr_valid  (cmd_reg_wr_valid),
-      .m_reg_rd_valid  (cmd_reg_rd_valid),
-      .m_reg_addr      (cmd_reg_addr),
-      .m_reg_wdata     (cmd_reg_wdata)
+      .clk_per       (clk_per),
+      .rst_per       (rst_per),
+      .bx_phase      (bx_phase),
+      .cmd_i         (cmd_i),
+      .locked        (cmd_locked),
+      .bad_frame     (cmd_bad_frame),
+      .m_trig_valid  (cmd_trig_valid),
+      .m_trig_tag    (cmd_trig_tag),
+      .m_req_valid   (cmd_req_valid),
+      .m_req_tag     (cmd_req_tag),
+      .clear         (cmd_clear),
+      .bcr           (cmd_bcr),
+      .ecr           (cmd_ecr),
+      .inject        (cmd_inject),
+      .m_reg_wr_valid(cmd_reg_wr_valid),
+      .m_reg_rd_valid(cmd_reg_rd_valid),
+      .m_reg_addr    (cmd_reg_addr),
+      .m_reg_wdata   (cmd_reg_wdata)
   );
 
   // ---------------------------------------------------------------------------
   // Configuration
   // ---------------------------------------------------------------------------
-  wire [ `LROC_STAMP_W-1:0]     cfg_latency;
-  wire [ `LROC_STAMP_W-1:0]     cfg_latency_eff;
-  wire [`LROC_WINDOW_W-1:0] cfg_window;
-  wire                          cfg_request_mode;
-  wire [`LROC_TIMEOUT_W-1:0] cfg_timeout;
-  wire [`LROC_HITCAP_W-1:0]     cfg_hit_cap;
-  wire [`LROC_PACK_HOLD_W-1:0] cfg_pack_hold;
-  wire [`LROC_LANE_CNT_W-1:0] cfg_lanes;
-  wire [         N_COL-1:0]     cfg_col_mask;
-  wire [  `LROC_BCNT_W-1:0]     cfg_orbit;
-  wire                          cfg_inj_auto;
-  wire [`LROC_INJ_COARSE_W-1:0] cfg_inj_coarse;
-  wire [`LROC_INJ_FINE_W-1:0] cfg_inj_fine;
-  wire [`LROC_INJ_WIDTH_W-1:0] cfg_inj_width;
+  wire [       `LROC_STAMP_W-1:0] cfg_latency;
+  wire [       `LROC_STAMP_W-1:0] cfg_latency_eff;
+  wire [      `LROC_WINDOW_W-1:0] cfg_window;
+  wire                            cfg_request_mode;
+  wire [     `LROC_TIMEOUT_W-1:0] cfg_timeout;
+  wire [      `LROC_HITCAP_W-1:0] cfg_hit_cap;
+  wire [   `LROC_PACK_HOLD_W-1:0] cfg_pack_hold;
+  wire [    `LROC_LANE_CNT_W-1:0] cfg_lanes;
+  wire [               N_COL-1:0] cfg_col_mask;
+  wire [        `LROC_BCNT_W-1:0] cfg_orbit;
+  wire                            cfg_inj_auto;
+  wire [  `LROC_INJ_COARSE_W-1:0] cfg_inj_coarse;
+  wire [    `LROC_INJ_FINE_W-1:0] cfg_inj_fine;
+  wire [   `LROC_INJ_WIDTH_W-1:0] cfg_inj_width;
   wire [`LROC_MON_INTERVAL_W-1:0] cfg_mon_interval;
   wire [`LROC_DSY_INTERVAL_W-1:0] cfg_dsy_interval;
-  wire                          cfg_latency_written;
-  wire                          cfg_orbit_written;
-  wire                          cfg_correction;
-  wire                          mon_wr_valid;
-  wire                          mon_rd_valid;
-  wire [ `LROC_RADDR_W-1:0]     mon_addr;
-  wire [`LROC_RDATA16_W-1:0]    mon_wdata;
-  wire [`LROC_RDATA16_W-1:0]    mon_rdata;
-  wire [      CW_CFG_W-1:0]     cw_cfg;
-  wire [         N_COL-1:0]     col_rvalid;
-  wire [N_COL*`LROC_RDATA_W-1:0] col_rdata;
-  wire                          stamp_req_valid;
-  wire [`LROC_REGION_ADDR_W-1:0] stamp_req_region;
-  wire                          stamp_req_ready;
-  wire                          stamp_rsp_valid;
-  wire [ `LROC_STAMP_W-1:0]     stamp_rsp_data;
-  wire                          rb_valid;
-  wire [ `LROC_RADDR_W-1:0]     rb_addr;
-  wire [`LROC_RDATA16_W-1:0]    rb_data;
-  wire                          rb_ready;
+  wire                            cfg_latency_written;
+  wire                            cfg_orbit_written;
+  wire                            cfg_correction;
+  wire                            mon_wr_valid;
+  wire                            mon_rd_valid;
+  wire [       `LROC_RADDR_W-1:0] mon_addr;
+  wire [     `LROC_RDATA16_W-1:0] mon_wdata;
+  wire [     `LROC_RDATA16_W-1:0] mon_rdata;
+  wire [            CW_CFG_W-1:0] cw_cfg;
+  wire [               N_COL-1:0] col_rvalid;
+  wire [ N_COL*`LROC_RDATA_W-1:0] col_rdata;
+  wire                            stamp_req_valid;
+  wire [ `LROC_REGION_ADDR_W-1:0] stamp_req_region;
+  wire                            stamp_req_ready;
+  wire                            stamp_rsp_valid;
+  wire [       `LROC_STAMP_W-1:0] stamp_rsp_data;
+  wire                            rb_valid;
+  wire [       `LROC_RADDR_W-1:0] rb_addr;
+  wire [     `LROC_RDATA16_W-1:0] rb_data;
+  wire                            rb_ready;
 
   lroc_cfg #(
       .N_COL(N_COL)
@@ -182,27 +182,27 @@ module lroc_top #(
   // ---------------------------------------------------------------------------
   // Trigger table
   // ---------------------------------------------------------------------------
-  wire [    `LROC_BCNT_W-1:0]   mon_bcnt;
-  wire                          mon_bc_err;
-  wire                          mon_desync;
-  wire                          mon_gap;
-  wire                          mon_inj_trig;
-  wire [       CW_TRIG_W-1:0]   cw_trig;
-  wire [           N_COL-1:0]   col_done;
-  wire                          ev_valid;
-  wire [     `LROC_EVD_W-1:0]   ev_desc;
-  wire                          ev_ready;
-  wire                          ev_done;
-  wire                          ev_cap_drop;
-  wire                          ev_close;
-  wire                          ev_mreset;
-  wire                          trig_busy;
-  wire                          trig_lost;
-  wire                          trig_tag_err;
-  wire                          trig_req_err;
-  wire                          trig_timeout;
-  wire [   `LROC_EVCNT_W-1:0]   trig_evcnt;
-  wire [     `LROC_TAG_W-1:0]   trig_next_tag;
+  wire [ `LROC_BCNT_W-1:0] mon_bcnt;
+  wire                     mon_bc_err;
+  wire                     mon_desync;
+  wire                     mon_gap;
+  wire                     mon_inj_trig;
+  wire [    CW_TRIG_W-1:0] cw_trig;
+  wire [        N_COL-1:0] col_done;
+  wire                     ev_valid;
+  wire [  `LROC_EVD_W-1:0] ev_desc;
+  wire                     ev_ready;
+  wire                     ev_done;
+  wire                     ev_cap_drop;
+  wire                     ev_close;
+  wire                     ev_mreset;
+  wire                     trig_busy;
+  wire                     trig_lost;
+  wire                     trig_tag_err;
+  wire                     trig_req_err;
+  wire                     trig_timeout;
+  wire [`LROC_EVCNT_W-1:0] trig_evcnt;
+  wire [  `LROC_TAG_W-1:0] trig_next_tag;
 
   lroc_trig #(
       .N_COL(N_COL)
@@ -248,74 +248,74 @@ module lroc_top #(
   // ---------------------------------------------------------------------------
   // Monitoring, resync and injection
   // ---------------------------------------------------------------------------
-  wire [     CW_RELOAD_W-1:0]   cw_reload;
-  wire                          inj_pulse;
+  wire [           CW_RELOAD_W-1:0] cw_reload;
+  wire                              inj_pulse;
   wire [N_COL*`LROC_COL_LOSS_W-1:0] col_loss;
-  wire [           N_COL-1:0]   col_stall;
-  wire                          evb_marker_err;
-  wire                          evb_trunc;
-  wire                          svc_valid;
-  wire [    `LROC_BLOCK_W-1:0]  svc_block;
-  wire                          svc_ready;
+  wire [                 N_COL-1:0] col_stall;
+  wire                              evb_marker_err;
+  wire                              evb_trunc;
+  wire                              svc_valid;
+  wire [         `LROC_BLOCK_W-1:0] svc_block;
+  wire                              svc_ready;
 
   lroc_mon #(
       .N_COL(N_COL)
   ) u_mon (
-      .clk_per          (clk_per),
-      .rst_per          (rst_per),
-      .rst_any_per      (rst_any_per),
-      .bx_phase         (bx_phase),
-      .bcr              (cmd_bcr),
-      .inject           (cmd_inject),
-      .bad_frame        (cmd_bad_frame),
-      .locked           (cmd_locked),
-      .trig_busy        (trig_busy),
-      .trig_lost        (trig_lost),
-      .tag_err          (trig_tag_err),
-      .req_err          (trig_req_err),
-      .timeout          (trig_timeout),
-      .evcnt            (trig_evcnt),
-      .next_tag         (trig_next_tag),
-      .marker_err       (evb_marker_err),
-      .trunc            (evb_trunc),
-      .cfg_latency      (cfg_latency),
-      .cfg_latency_eff  (cfg_latency_eff),
-      .cfg_orbit        (cfg_orbit),
-      .cfg_inj_auto     (cfg_inj_auto),
-      .cfg_inj_coarse   (cfg_inj_coarse),
-      .cfg_inj_fine     (cfg_inj_fine),
-      .cfg_inj_width    (cfg_inj_width),
-      .cfg_mon_interval (cfg_mon_interval),
-      .cfg_dsy_interval (cfg_dsy_interval),
-      .latency_written  (cfg_latency_written),
-      .orbit_written    (cfg_orbit_written),
-      .correction       (cfg_correction),
-      .s_mon_wr_valid   (mon_wr_valid),
-      .s_mon_rd_valid   (mon_rd_valid),
-      .s_mon_addr       (mon_addr),
-      .s_mon_wdata      (mon_wdata),
-      .m_mon_rdata      (mon_rdata),
-      .m_stamp_req_valid(stamp_req_valid),
+      .clk_per           (clk_per),
+      .rst_per           (rst_per),
+      .rst_any_per       (rst_any_per),
+      .bx_phase          (bx_phase),
+      .bcr               (cmd_bcr),
+      .inject            (cmd_inject),
+      .bad_frame         (cmd_bad_frame),
+      .locked            (cmd_locked),
+      .trig_busy         (trig_busy),
+      .trig_lost         (trig_lost),
+      .tag_err           (trig_tag_err),
+      .req_err           (trig_req_err),
+      .timeout           (trig_timeout),
+      .evcnt             (trig_evcnt),
+      .next_tag          (trig_next_tag),
+      .marker_err        (evb_marker_err),
+      .trunc             (evb_trunc),
+      .cfg_latency       (cfg_latency),
+      .cfg_latency_eff   (cfg_latency_eff),
+      .cfg_orbit         (cfg_orbit),
+      .cfg_inj_auto      (cfg_inj_auto),
+      .cfg_inj_coarse    (cfg_inj_coarse),
+      .cfg_inj_fine      (cfg_inj_fine),
+      .cfg_inj_width     (cfg_inj_width),
+      .cfg_mon_interval  (cfg_mon_interval),
+      .cfg_dsy_interval  (cfg_dsy_interval),
+      .latency_written   (cfg_latency_written),
+      .orbit_written     (cfg_orbit_written),
+      .correction        (cfg_correction),
+      .s_mon_wr_valid    (mon_wr_valid),
+      .s_mon_rd_valid    (mon_rd_valid),
+      .s_mon_addr        (mon_addr),
+      .s_mon_wdata       (mon_wdata),
+      .m_mon_rdata       (mon_rdata),
+      .m_stamp_req_valid (stamp_req_valid),
       .m_stamp_req_region(stamp_req_region),
-      .m_stamp_req_ready(stamp_req_ready),
-      .s_stamp_rsp_valid(stamp_rsp_valid),
-      .s_stamp_rsp_data (stamp_rsp_data),
-      .col_loss         (col_loss),
-      .col_stall        (col_stall),
-      .bcnt             (mon_bcnt),
-      .bc_err           (mon_bc_err),
-      .desync           (mon_desync),
-      .gap              (mon_gap),
-      .inj_trig         (mon_inj_trig),
-      .cw_reload        (cw_reload),
-      .inj_pulse        (inj_pulse),
-      .s_rb_valid       (rb_valid),
-      .s_rb_addr        (rb_addr),
-      .s_rb_data        (rb_data),
-      .s_rb_ready       (rb_ready),
-      .m_svc_valid      (svc_valid),
-      .m_svc_block      (svc_block),
-      .m_svc_ready      (svc_ready)
+      .m_stamp_req_ready (stamp_req_ready),
+      .s_stamp_rsp_valid (stamp_rsp_valid),
+      .s_stamp_rsp_data  (stamp_rsp_data),
+      .col_loss          (col_loss),
+      .col_stall         (col_stall),
+      .bcnt              (mon_bcnt),
+      .bc_err            (mon_bc_err),
+      .desync            (mon_desync),
+      .gap               (mon_gap),
+      .inj_trig          (mon_inj_trig),
+      .cw_reload         (cw_reload),
+      .inj_pulse         (inj_pulse),
+      .s_rb_valid        (rb_valid),
+      .s_rb_addr         (rb_addr),
+      .s_rb_data         (rb_data),
+      .s_rb_ready        (rb_ready),
+      .m_svc_valid       (svc_valid),
+      .m_svc_block       (svc_block),
+      .m_svc_ready       (svc_ready)
   );
 
   // ---------------------------------------------------------------------------
@@ -325,12 +325,12 @@ module lroc_top #(
 
   assign cw = {cw_cfg, cw_reload, cw_trig};
 
-  wire [           N_COL-1:0]   eoc_hit_valid;
+  wire [                 N_COL-1:0] eoc_hit_valid;
   wire [N_COL*`LROC_HIT_WORD_W-1:0] eoc_hit_data;
-  wire [           N_COL-1:0]   eoc_hit_ready;
-  wire [           N_COL-1:0]   eoc_mk_valid;
-  wire [N_COL*`LROC_MARKER_W-1:0] eoc_mk_data;
-  wire [           N_COL-1:0]   eoc_mk_ready;
+  wire [                 N_COL-1:0] eoc_hit_ready;
+  wire [                 N_COL-1:0] eoc_mk_valid;
+  wire [  N_COL*`LROC_MARKER_W-1:0] eoc_mk_data;
+  wire [                 N_COL-1:0] eoc_mk_ready;
 
   genvar col;
   generate
@@ -346,28 +346,28 @@ module lroc_top #(
       assign col_index = col;
 
       lroc_ccol u_ccol (
-          .clk_bx         (clk_bx),
-          .rst_bx         (rst_bx),
-          .rst_any_bx     (rst_any_bx),
-          .col_index      (col_index),
-          .disc_i         (disc_i[col*`LROC_PIX_PER_COL+:`LROC_PIX_PER_COL]),
-          .inj_o          (inj_o[col*`LROC_PIX_PER_COL+:`LROC_PIX_PER_COL]),
-          .trim_o         (trim_o[col*`LROC_PIX_PER_COL*`LROC_TRIM_W+:`LROC_PIX_PER_COL*`LROC_TRIM_W]),
-          .inj_pulse      (inj_pulse),
-          .cw_i           (cw),
-          .latency_eff    (cfg_latency_eff),
-          .col_masked     (cfg_col_mask[col]),
-          .m_hit_valid    (hit_valid),
-          .m_hit_data     (hit_data),
-          .m_hit_ready    (hit_ready),
-          .m_mk_valid     (mk_valid),
-          .m_mk_data      (mk_data),
-          .m_mk_ready     (mk_ready),
-          .done           (col_done[col]),
-          .loss_sum       (col_loss[col*`LROC_COL_LOSS_W+:`LROC_COL_LOSS_W]),
-          .stall          (col_stall[col]),
-          .rvalid         (col_rvalid[col]),
-          .rdata          (col_rdata[col*`LROC_RDATA_W+:`LROC_RDATA_W])
+          .clk_bx     (clk_bx),
+          .rst_bx     (rst_bx),
+          .rst_any_bx (rst_any_bx),
+          .col_index  (col_index),
+          .disc_i     (disc_i[col*`LROC_PIX_PER_COL+:`LROC_PIX_PER_COL]),
+          .inj_o      (inj_o[col*`LROC_PIX_PER_COL+:`LROC_PIX_PER_COL]),
+          .trim_o     (trim_o[col*`LROC_PIX_PER_COL*`LROC_TRIM_W+:`LROC_PIX_PER_COL*`LROC_TRIM_W]),
+          .inj_pulse  (inj_pulse),
+          .cw_i       (cw),
+          .latency_eff(cfg_latency_eff),
+          .col_masked (cfg_col_mask[col]),
+          .m_hit_valid(hit_valid),
+          .m_hit_data (hit_data),
+          .m_hit_ready(hit_ready),
+          .m_mk_valid (mk_valid),
+          .m_mk_data  (mk_data),
+          .m_mk_ready (mk_ready),
+          .done       (col_done[col]),
+          .loss_sum   (col_loss[col*`LROC_COL_LOSS_W+:`LROC_COL_LOSS_W]),
+          .stall      (col_stall[col]),
+          .rvalid     (col_rvalid[col]),
+          .rdata      (col_rdata[col*`LROC_RDATA_W+:`LROC_RDATA_W])
       );
 
       lroc_eoc u_eoc (
@@ -394,9 +394,9 @@ module lroc_top #(
   // ---------------------------------------------------------------------------
   // Event builder
   // ---------------------------------------------------------------------------
-  wire                        block_valid;
-  wire [ `LROC_BLOCK_W-1:0]   block_data;
-  wire                        block_ready;
+  wire                     block_valid;
+  wire [`LROC_BLOCK_W-1:0] block_data;
+  wire                     block_ready;
 
   lroc_evb #(
       .N_COL(N_COL)
@@ -429,9 +429,9 @@ module lroc_top #(
   // ---------------------------------------------------------------------------
   // Striping and lanes
   // ---------------------------------------------------------------------------
-  wire [  `LROC_LANES-1:0]              stripe_valid;
-  wire [`LROC_LANES*`LROC_BLOCK_W-1:0]  stripe_data;
-  wire [  `LROC_LANES-1:0]              stripe_ready;
+  wire [              `LROC_LANES-1:0] stripe_valid;
+  wire [`LROC_LANES*`LROC_BLOCK_W-1:0] stripe_data;
+  wire [              `LROC_LANES-1:0] stripe_ready;
 
   lroc_stripe u_stripe (
       .clk_per      (clk_per),
@@ -448,9 +448,9 @@ module lroc_top #(
   genvar lane;
   generate
     for (lane = 0; lane < `LROC_LANES; lane = lane + 1) begin : g_lane
-      wire                     lane_enable;
-      wire                     lane_svc_valid;
-      wire                     lane_svc_ready;
+      wire lane_enable;
+      wire lane_svc_valid;
+      wire lane_svc_ready;
 
       // Service blocks use lane 0 only, so the other lanes' ready is left open.
       if (lane == 0) begin : g_svc
@@ -466,17 +466,17 @@ module lroc_top #(
       end
 
       lroc_lane u_lane (
-          .clk_per    (clk_per),
-          .rst_per    (rst_per),
-          .bx_phase   (bx_phase),
-          .lane_enable(lane_enable),
+          .clk_per     (clk_per),
+          .rst_per     (rst_per),
+          .bx_phase    (bx_phase),
+          .lane_enable (lane_enable),
           .s_data_valid(stripe_valid[lane]),
           .s_data_block(stripe_data[lane*`LROC_BLOCK_W+:`LROC_BLOCK_W]),
           .s_data_ready(stripe_ready[lane]),
-          .s_svc_valid(lane_svc_valid),
-          .s_svc_block(svc_block),
-          .s_svc_ready(lane_svc_ready),
-          .lane_o     (lane_o[lane*`LROC_LANE_W+:`LROC_LANE_W])
+          .s_svc_valid (lane_svc_valid),
+          .s_svc_block (svc_block),
+          .s_svc_ready (lane_svc_ready),
+          .lane_o      (lane_o[lane*`LROC_LANE_W+:`LROC_LANE_W])
       );
     end
   endgenerate

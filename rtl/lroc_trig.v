@@ -6,40 +6,40 @@
 module lroc_trig #(
     parameter N_COL = `LROC_NCOL_CHIP
 ) (
-    input  wire                     clk_per,
-    input  wire                     rst_per,
-    input  wire                     rst_bx_per,
-    input  wire [`LROC_PHASE_W-1:0] bx_phase,
-    input  wire                     s_trig_valid,
-    input  wire [  `LROC_TAG_W-1:0] s_trig_tag,
-    input  wire                     s_req_valid,
-    input  wire [  `LROC_TAG_W-1:0] s_req_tag,
-    input  wire                     clear,
-    input  wire                     ecr,
-    input  wire                     inj_trig,
-    input  wire [ `LROC_BCNT_W-1:0] bcnt,
-    input  wire                     bc_err,
-    input  wire                     desync,
-    input  wire                     gap,
-    input  wire [`LROC_WINDOW_W-1:0] cfg_window,
-    input  wire                     cfg_request_mode,
+    input  wire                       clk_per,
+    input  wire                       rst_per,
+    input  wire                       rst_bx_per,
+    input  wire [  `LROC_PHASE_W-1:0] bx_phase,
+    input  wire                       s_trig_valid,
+    input  wire [    `LROC_TAG_W-1:0] s_trig_tag,
+    input  wire                       s_req_valid,
+    input  wire [    `LROC_TAG_W-1:0] s_req_tag,
+    input  wire                       clear,
+    input  wire                       ecr,
+    input  wire                       inj_trig,
+    input  wire [   `LROC_BCNT_W-1:0] bcnt,
+    input  wire                       bc_err,
+    input  wire                       desync,
+    input  wire                       gap,
+    input  wire [ `LROC_WINDOW_W-1:0] cfg_window,
+    input  wire                       cfg_request_mode,
     input  wire [`LROC_TIMEOUT_W-1:0] cfg_timeout,
-    input  wire [        N_COL-1:0] col_done,
+    input  wire [          N_COL-1:0] col_done,
     output wire [`LROC_CW_TRIG_W-1:0] cw_trig,
-    output wire                     m_ev_valid,
-    output wire [  `LROC_EVD_W-1:0] m_ev_desc,
-    input  wire                     m_ev_ready,
-    input  wire                     s_ev_done,
-    input  wire                     s_cap_drop,
-    output wire                     m_ev_close,
-    output wire                     m_ev_mreset,
-    output wire                     busy,
-    output wire                     trig_lost,
-    output wire                     tag_err,
-    output wire                     req_err,
-    output wire                     timeout,
-    output wire [`LROC_EVCNT_W-1:0] evcnt,
-    output wire [  `LROC_TAG_W-1:0] next_tag
+    output wire                       m_ev_valid,
+    output wire [    `LROC_EVD_W-1:0] m_ev_desc,
+    input  wire                       m_ev_ready,
+    input  wire                       s_ev_done,
+    input  wire                       s_cap_drop,
+    output wire                       m_ev_close,
+    output wire                       m_ev_mreset,
+    output wire                       busy,
+    output wire                       trig_lost,
+    output wire                       tag_err,
+    output wire                       req_err,
+    output wire                       timeout,
+    output wire [  `LROC_EVCNT_W-1:0] evcnt,
+    output wire [    `LROC_TAG_W-1:0] next_tag
 );
 
   // ---------------------------------------------------------------------------
@@ -146,7 +146,7 @@ module lroc_trig #(
   wire                    drop_due;
   wire [       TAG_W-1:0] drop_due_tag;
   wire                    mrst_cross;
-  wire [`LROC_OP_W-1:0] op;
+  wire [  `LROC_OP_W-1:0] op;
   wire [       TAG_W-1:0] op_tag;
   reg                     push_reg;
   reg  [       TAG_W-1:0] push_tag_reg;

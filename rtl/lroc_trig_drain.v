@@ -24,7 +24,7 @@ module lroc_trig_drain #(
     output wire                     drop_due,
     output wire [  `LROC_TAG_W-1:0] drop_due_tag,
     output wire                     mrst_cross,
-    output wire [`LROC_OP_W-1:0] op,
+    output wire [   `LROC_OP_W-1:0] op,
     output wire [  `LROC_TAG_W-1:0] op_tag
 );
 
@@ -35,38 +35,38 @@ module lroc_trig_drain #(
   localparam [`LROC_PHASE_W-1:0] PH_DONE = 4'd0;
   localparam [`LROC_PHASE_W-1:0] PH_CW = `LROC_PHASE_CW;
 
-  reg              active_reg;
-  reg              active_next;
-  reg  [TAG_W-1:0] tag_reg;
-  reg  [TAG_W-1:0] tag_next;
-  reg  [N_COL-1:0] seen_reg;
-  reg  [N_COL-1:0] seen_next;
-  reg              cap_reg;
-  reg              cap_next;
-  reg  [TAG_W-1:0] cap_tag_reg;
-  reg  [TAG_W-1:0] cap_tag_next;
+  reg                   active_reg;
+  reg                   active_next;
+  reg  [     TAG_W-1:0] tag_reg;
+  reg  [     TAG_W-1:0] tag_next;
+  reg  [     N_COL-1:0] seen_reg;
+  reg  [     N_COL-1:0] seen_next;
+  reg                   cap_reg;
+  reg                   cap_next;
+  reg  [     TAG_W-1:0] cap_tag_reg;
+  reg  [     TAG_W-1:0] cap_tag_next;
   reg  [`LROC_OP_W-1:0] op_reg;
   reg  [`LROC_OP_W-1:0] op_next;
-  reg  [TAG_W-1:0] op_tag_reg;
-  reg  [TAG_W-1:0] op_tag_next;
-  reg              drop_a_reg;
-  reg              drop_a_next;
-  reg  [TAG_W-1:0] drop_a_tag_reg;
-  reg  [TAG_W-1:0] drop_a_tag_next;
-  reg              drop_b_reg;
-  reg              drop_b_next;
-  reg  [TAG_W-1:0] drop_b_tag_reg;
-  reg  [TAG_W-1:0] drop_b_tag_next;
-  reg              drop_due_reg;
-  reg              drop_due_next;
-  reg  [TAG_W-1:0] drop_due_tag_reg;
-  reg  [TAG_W-1:0] drop_due_tag_next;
-  reg              mrst_seen_reg;
+  reg  [     TAG_W-1:0] op_tag_reg;
+  reg  [     TAG_W-1:0] op_tag_next;
+  reg                   drop_a_reg;
+  reg                   drop_a_next;
+  reg  [     TAG_W-1:0] drop_a_tag_reg;
+  reg  [     TAG_W-1:0] drop_a_tag_next;
+  reg                   drop_b_reg;
+  reg                   drop_b_next;
+  reg  [     TAG_W-1:0] drop_b_tag_reg;
+  reg  [     TAG_W-1:0] drop_b_tag_next;
+  reg                   drop_due_reg;
+  reg                   drop_due_next;
+  reg  [     TAG_W-1:0] drop_due_tag_reg;
+  reg  [     TAG_W-1:0] drop_due_tag_next;
+  reg                   mrst_seen_reg;
 
-  wire             ph_done;
-  wire             ph_cw;
-  wire             cap_live;
-  wire [N_COL-1:0] seen_all;
+  wire                  ph_done;
+  wire                  ph_cw;
+  wire                  cap_live;
+  wire [     N_COL-1:0] seen_all;
 
   assign ph_done    = (bx_phase == PH_DONE);
   assign ph_cw      = (bx_phase == PH_CW);

@@ -4,18 +4,18 @@
 `include "lroc_defs.vh"
 
 module lroc_trig_timeout (
-    input  wire                     clk_per,
-    input  wire                     rst_per,
-    input  wire [`LROC_PHASE_W-1:0] bx_phase,
+    input  wire                       clk_per,
+    input  wire                       rst_per,
+    input  wire [  `LROC_PHASE_W-1:0] bx_phase,
     input  wire [`LROC_TIMEOUT_W-1:0] cfg_timeout,
-    input  wire                     flush,
-    input  wire                     pop,
-    input  wire                     unlink_valid,
-    input  wire [  `LROC_TAG_W-1:0] unlink_tag,
-    input  wire                     push_valid,
-    input  wire [  `LROC_TAG_W-1:0] push_tag,
-    output wire                     due,
-    output wire [  `LROC_TAG_W-1:0] head_tag
+    input  wire                       flush,
+    input  wire                       pop,
+    input  wire                       unlink_valid,
+    input  wire [    `LROC_TAG_W-1:0] unlink_tag,
+    input  wire                       push_valid,
+    input  wire [    `LROC_TAG_W-1:0] push_tag,
+    output wire                       due,
+    output wire [    `LROC_TAG_W-1:0] head_tag
 );
 
   // The slots wait in a doubly linked list in the order they became Tagged.

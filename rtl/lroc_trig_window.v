@@ -11,7 +11,7 @@ module lroc_trig_window (
     input  wire                      accept,
     input  wire                      clear,
     input  wire [   `LROC_TAG_W-1:0] release_tag,
-    input  wire [ `LROC_WINDOW_W-1:0] cfg_window,
+    input  wire [`LROC_WINDOW_W-1:0] cfg_window,
     output wire                      tb_valid,
     output wire [   `LROC_TAG_W-1:0] tb_tag,
     output wire [`LROC_OFFSET_W-1:0] tb_offset,
