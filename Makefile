@@ -27,13 +27,15 @@ VERILATOR_LINT = verilator --cc --hierarchical -Wall --quiet -j $(NPROC) \
                  +1364-2005ext+v
 SLANG_LINT     = slang --quiet --std 1364-2005 -Wextra -Wconversion -Wpedantic \
                  -Werror --error-limit 0
+FORMAT_OPTS    = --column_limit=100 --indentation_spaces=2 --wrap_spaces=4
+FORMAT_FILES   = $(wildcard rtl/*.v rtl/lib/*.v)
 
 include tools/tools.mk
 include dv/mutants/mutants.mk
 
 export NPROC
 
-.PHONY: ci lint elab test model tools clean
+.PHONY: ci lint lint-format format elab test model tools clean
 
 # -----------------------------------------------------------------------------
 # Continuous integration
@@ -53,7 +55,22 @@ ci:
 # -----------------------------------------------------------------------------
 # Lint
 # -----------------------------------------------------------------------------
-lint: $(BUILDS:%=lint-verilator-%) $(BUILDS:%=lint-slang-%)
+lint: lint-format $(BUILDS:%=lint-verilator-%) $(BUILDS:%=lint-slang-%)
+
+# The shared header is left out because the formatter would undo the column
+# alignment of its define values. The formatter passes a file that it cannot
+# parse, so any message on its error output fails the check as well.
+lint-format:
+	@test -n "$(FORMAT_FILES)" || { echo "lint-format: no RTL files found"; exit 1; }
+	@status=0; \
+	for file in $(FORMAT_FILES); do \
+	  errors=$$(verible-verilog-format $(FORMAT_OPTS) --verify $$file 2>&1 > /dev/null); \
+	  if (($$? != 0)); then echo "lint-format: $$file is not formatted"; status=1; \
+	  elif [[ -n $$errors ]]; then echo "lint-format: $$file could not be read"; \
+	    echo "$$errors"; status=1; fi; \
+	done; \
+	((status == 0)) && echo "lint-format: $(words $(FORMAT_FILES)) files formatted"; \
+	exit $$status
 
 # Verilator's lint mode works through every region instance, about half an hour
 # on the chip build. Both builds are verilated hierarchically instead, with no
@@ -66,6 +83,11 @@ $(BUILDS:%=lint-verilator-%): lint-verilator-%:
 $(BUILDS:%=lint-slang-%): lint-slang-%:
 	@mkdir -p $(BUILD)/lint
 	$(SLANG_LINT) --top $(TOP) -f $(LIST_$*) 2>&1 | tee $(BUILD)/lint/slang_$*.log
+
+format:
+	@for file in $(FORMAT_FILES); do \
+	  verible-verilog-format $(FORMAT_OPTS) --inplace $$file || exit 1; \
+	done
 
 # -----------------------------------------------------------------------------
 # Elaboration check in the synthesis tool
