@@ -27,3 +27,35 @@ SIM_RUN     = poppy sim -f $$list $$args --top $$top --seed $$seed \
 SIM_FAIL_RE = ^(ERROR|FATAL):
 
 export SIM_RUN SIM_FAIL_RE
+
+# -----------------------------------------------------------------------------
+# Synthesis
+# -----------------------------------------------------------------------------
+# The region and the core column are synthesized once each, and the chip run
+# takes the column's netlist with the region as a black box. The region's
+# netlist is then appended, so synth/lroc_top.v holds the whole chip.
+SYN_DIR      := $(BUILD)/synth
+SYN_LIB_DIR  := $(FLOW_HOME)/platforms/asap7/lib/NLDM
+SYN_LIBS     := $(addprefix $(SYN_LIB_DIR)/,                 \
+                  asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz     \
+                  asap7sc7p5t_INVBUF_RVT_SS_nldm_220122.lib.gz \
+                  asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz     \
+                  asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib       \
+                  asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz)
+
+# unit, SDC, netlist of the unit below
+SYN_RUN = TMPDIR=/tmp gatesyn tools/synth.tcl $(1) $(SYN_DIR) $(LIST_chip) $(2) $(3) \
+          $(SYN_LIBS) 2>&1 | tee $(SYN_DIR)/$(1).log
+
+.PHONY: synth
+
+synth:
+	@for lib in $(SYN_LIBS); do \
+	  test -f $$lib || { echo "synth: missing Liberty file $$lib"; exit 1; }; \
+	done
+	@rm -rf $(SYN_DIR) && mkdir -p $(SYN_DIR)
+	$(call SYN_RUN,region,syn/lroc_region.sdc,-)
+	$(call SYN_RUN,ccol,syn/lroc_ccol.sdc,$(SYN_DIR)/region.v)
+	$(call SYN_RUN,chip,syn/lroc.sdc,$(SYN_DIR)/ccol.v)
+	cat $(SYN_DIR)/chip.v $(SYN_DIR)/region.v > $(SYN_DIR)/lroc_top.v
+	python3 tools/synth_summary.py $(SYN_DIR) rtl/lroc_cfg.v $(SYN_DIR)/summary.txt

@@ -1,0 +1,121 @@
+# =============================================================================
+# synth.tcl : synthesis of the region, core column or chip
+# =============================================================================
+
+# the lower netlist is "-" for the region
+lassign $argv unit out_dir file_list sdc_file lower_netlist
+set lib_files [lrange $argv 5 end]
+
+# -----------------------------------------------------------------------------
+# Units
+# -----------------------------------------------------------------------------
+# The region's netlist goes into the column, and the column's into the chip.
+# Periphery units stay as modules so that each one's area can be reported.
+array set unit_top {
+  region lroc_region
+  ccol   lroc_ccol
+  chip   lroc_top
+}
+set periphery_units {
+  lroc_rst lroc_phase lroc_cmd lroc_cfg lroc_trig lroc_mon lroc_evb
+  lroc_stripe lroc_lane lroc_eoc
+}
+
+if {![info exists unit_top($unit)]} {
+  error "unknown unit $unit"
+}
+set top $unit_top($unit)
+
+# -----------------------------------------------------------------------------
+# Libraries
+# -----------------------------------------------------------------------------
+foreach lib_file $lib_files {
+  read_liberty $lib_file
+}
+# the platform's barred cells
+set_dont_use {*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*}
+
+if {[info exists env(NPROC)]} {
+  set_thread_count $env(NPROC)
+}
+
+# -----------------------------------------------------------------------------
+# Sources
+# -----------------------------------------------------------------------------
+proc read_file_list {path} {
+  set include_dirs {}
+  set sources {}
+  set list_file [open $path r]
+  foreach line [split [read $list_file] "\n"] {
+    set line [string trim [regsub {//.*$} $line ""]]
+    if {$line eq ""} {
+      continue
+    }
+    if {[regexp {^\+incdir\+(.+)$} $line -> dir]} {
+      lappend include_dirs $dir
+    } elseif {[string match {[-+]*} $line]} {
+      error "$path: option not handled here: $line"
+    } else {
+      lappend sources $line
+    }
+  }
+  close $list_file
+  return [list $include_dirs $sources]
+}
+
+lassign [read_file_list $file_list] include_dirs sources
+
+set read_args [list -top $top]
+foreach dir $include_dirs {
+  lappend read_args -include $dir
+}
+
+# The RTL only fills in what the lower unit's netlist does not define.
+if {$lower_netlist eq "-"} {
+  read_rtl {*}$read_args {*}$sources
+} else {
+  foreach source $sources {
+    lappend read_args -library_file $source
+  }
+  if {$unit eq "chip"} {
+    lappend read_args -blackbox lroc_region
+  }
+  read_rtl {*}$read_args $lower_netlist
+}
+
+# -----------------------------------------------------------------------------
+# Hierarchy and rules
+# -----------------------------------------------------------------------------
+# Each kept module is built once, with the ports of its text, so the column's
+# col_index stays a port and one netlist serves all 32 columns.
+switch $unit {
+  ccol {
+    set_keep_hierarchy -ports lroc_region
+  }
+  chip {
+    set_keep_hierarchy -ports lroc_ccol {*}$periphery_units
+  }
+}
+set_design_rules -same_polarity -no_loops
+
+# -----------------------------------------------------------------------------
+# Synthesis
+# -----------------------------------------------------------------------------
+read_sdc $sdc_file
+synthesize
+
+# -----------------------------------------------------------------------------
+# Results
+# -----------------------------------------------------------------------------
+write_netlist $out_dir/$unit.v
+write_register_record $out_dir/$unit.registers.tsv
+
+report_results > $out_dir/$unit.results.txt
+report_estimate -path_count 4 > $out_dir/$unit.estimate.txt
+report_cell_usage > $out_dir/$unit.cells.txt
+report_design_area > $out_dir/$unit.area.txt
+
+foreach clock [all_clocks] {
+  set name [get_name $clock]
+  report_checks -path_count 10 -to $clock > $out_dir/$unit.paths.$name.txt
+}
