@@ -182,6 +182,8 @@ def read_modules(path):
                 match = MODULE.match(line)
                 if not match:
                     raise ReportError(f"{path}: module line not understood: {line.strip()}")
+                if match.group(1) in modules:
+                    raise ReportError(f"{path}: module {match.group(1)} defined twice")
                 current = modules.setdefault(match.group(1), [])
                 continue
             if line.startswith("endmodule"):
@@ -283,6 +285,12 @@ def main(build_dir, cfg_source, summary_path):
 
     voted = check_voted(cfg_source, build / "chip.registers.tsv", modules)
 
+    assembled = read_modules(build / "lroc_top.v")
+    undefined = sorted({cell for cells in assembled.values() for cell, _ in cells
+                        if cell.startswith("lroc_") and cell not in assembled})
+    if undefined:
+        raise ReportError(f"lroc_top.v: modules not defined: {', '.join(undefined)}")
+
     out = []
     failed = False
 
@@ -371,6 +379,9 @@ def main(build_dir, cfg_source, summary_path):
         result = results[run]
         out.append(f"  {run:<7}{result['cells']:>10}{result['registers']:>11}{result['area']:>12.1f}")
     out.append("  The chip run holds the regions as black boxes, so its figures leave them out.")
+    out.append("")
+
+    out.append(f"Netlist lroc_top.v: {len(assembled)} modules, each defined once, none missing")
     out.append("")
 
     # voted registers
