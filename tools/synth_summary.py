@@ -393,8 +393,9 @@ def main(build_dir, cfg_source, summary_path):
                f"(three per bit expected: {3 * bits}): {status}")
     out.extend(f"  {fault}" for fault in faults)
 
-    summary.write_text("\n".join(out) + "\n")
-    sys.stdout.write("\n".join(out) + "\n")
+    text = "\n".join(line.rstrip() for line in out) + "\n"
+    summary.write_text(text)
+    sys.stdout.write(text)
     return 1 if failed else 0
 
 
