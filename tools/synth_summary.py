@@ -273,6 +273,9 @@ def main(build_dir, cfg_source, summary_path):
     estimates = {run: parse_estimate(build / f"{run}.log") for run in RUNS}
     paths = {(run, clock): parse_paths(build / f"{run}.paths.{clock}.txt")
              for run in RUNS for clock in CLOCKS}
+    for (run, clock), entries in paths.items():
+        if not entries:
+            raise ReportError(f"{run}.paths.{clock}.txt: no timed path")
 
     modules = read_modules(build / "chip.v")
     if "lroc_top" not in modules:
@@ -301,8 +304,6 @@ def main(build_dir, cfg_source, summary_path):
     worst_by_clock = {}
     for clock in CLOCKS:
         merged = [dict(entry, run=run) for run in RUNS for entry in paths[(run, clock)]]
-        if not merged:
-            raise ReportError(f"no timed path to {clock} in any run")
         merged.sort(key=lambda entry: entry["slack"])
         worst_by_clock[clock] = merged
         worst = merged[0]
@@ -321,6 +322,14 @@ def main(build_dir, cfg_source, summary_path):
             out.append(f"  {entry['slack']:>9.1f} {entry['levels']:>6}  {entry['run']:<7}"
                        f"{unit:<22}{entry['start']} -> {entry['end']}")
         out.append("")
+
+    out.append("Worst slack by run")
+    out.append(f"  {'Run':<7}" + "".join(f"{clock:>10}" for clock in CLOCKS))
+    for run in RUNS:
+        slacks = "".join(f"{min(entry['slack'] for entry in paths[(run, clock)]):>10.1f}"
+                         for clock in CLOCKS)
+        out.append(f"  {run:<7}{slacks}")
+    out.append("")
 
     out.append("Synthesis estimate of the layout (FLOW-040, shortest clock)")
     for run in RUNS:
