@@ -33,7 +33,7 @@ export SIM_RUN SIM_FAIL_RE
 # -----------------------------------------------------------------------------
 # The region and the core column are synthesized once each, and the chip run
 # takes the column's netlist with the region as a black box. The region's
-# netlist is then appended, so synth/lroc_top.v holds the whole chip.
+# netlist is then appended, so $(SYN_DIR)/lroc_top.v holds the whole chip.
 SYN_DIR      := $(BUILD)/synth
 SYN_LIB_DIR  := $(FLOW_HOME)/platforms/asap7/lib/NLDM
 SYN_LIBS     := $(addprefix $(SYN_LIB_DIR)/,                 \
