@@ -220,24 +220,50 @@ module lroc_trig #(
   end
 
   // ---------------------------------------------------------------------------
+  // Tag difference and count base
+  // ---------------------------------------------------------------------------
+  // Formed one cycle ahead of the lookups from the same inputs, so that the
+  // phase-3 cycle holds only the 32-bit add. The tag counter and the event
+  // counter change in phase 4 only, so the values match those of phase 3.
+  wire               cmd_trig_next;
+  wire [  TAG_W-1:0] cmd_tag_next;
+  wire               ecr_next;
+  wire [  TAG_W-1:0] tag_diff_next;
+  reg  [  TAG_W-1:0] tag_diff_reg;
+  reg  [EVCNT_W-1:0] evcnt_shift_reg;
+  reg  [EVCNT_W-1:0] evcnt_base_reg;
+
+  assign cmd_trig_next = s_trig_valid | (cmd_trig_reg & ~ph_look);
+  assign cmd_tag_next  = s_trig_valid ? s_trig_tag : cmd_tag_reg;
+  assign ecr_next      = ecr | (ecr_reg & ~ph_look);
+  assign tag_diff_next = cmd_tag_next - tag_cnt_reg;
+
+  always @(posedge clk_per) begin
+    if (rst_per) begin
+      tag_diff_reg    <= {TAG_W{1'b0}};
+      evcnt_shift_reg <= {EVCNT_W{1'b0}};
+      evcnt_base_reg  <= {EVCNT_W{1'b0}};
+    end else begin
+      tag_diff_reg <= tag_diff_next;
+      evcnt_shift_reg <= cmd_trig_next ?
+          {{EXT_W{tag_diff_next[TAG_W-1]}}, tag_diff_next} : {EVCNT_W{1'b0}};
+      evcnt_base_reg <= ecr_next ? {EVCNT_W{1'b0}} : evcnt_reg;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // Phase 3: tag check, slot lookups and timeout
   // ---------------------------------------------------------------------------
-  wire               rel_any;
-  wire [  TAG_W-1:0] rel_tag;
-  wire [  TAG_W-1:0] tag_diff;
-  wire [EVCNT_W-1:0] evcnt_base;
-  wire [EVCNT_W-1:0] evcnt_shift;
-  wire [   ST_W-1:0] req_state;
-  wire               req_ok;
-  wire               to_fire;
+  wire             rel_any;
+  wire [TAG_W-1:0] rel_tag;
+  wire [ ST_W-1:0] req_state;
+  wire             req_ok;
+  wire             to_fire;
 
   // A command trigger that misses the counter adopts its tag, and its event
   // count moves by the tag difference read as a signed number.
   assign rel_any = cmd_trig_reg | inj_reg;
   assign rel_tag = cmd_trig_reg ? cmd_tag_reg : tag_cnt_reg;
-  assign tag_diff = cmd_tag_reg - tag_cnt_reg;
-  assign evcnt_base = ecr_reg ? {EVCNT_W{1'b0}} : evcnt_reg;
-  assign evcnt_shift = cmd_trig_reg ? {{EXT_W{tag_diff[TAG_W-1]}}, tag_diff} : {EVCNT_W{1'b0}};
   assign req_state = state_flat[req_tag_reg*ST_W+:ST_W];
   assign req_ok      = req_reg & ~clear_reg & ~queued_vec[req_tag_reg] &
       ((req_state == `LROC_SLOT_PENDING) | (req_state == `LROC_SLOT_TAGGED));
@@ -266,8 +292,8 @@ module lroc_trig #(
       rel_free_reg   <= free_vec[rel_tag];
       rel_inj_reg    <= inj_reg & ~cmd_trig_reg;
       inj_lost_reg   <= inj_reg & cmd_trig_reg;
-      mismatch_reg   <= cmd_trig_reg & (tag_diff != {TAG_W{1'b0}});
-      rel_evcnt_reg  <= evcnt_base + evcnt_shift;
+      mismatch_reg   <= cmd_trig_reg & (tag_diff_reg != {TAG_W{1'b0}});
+      rel_evcnt_reg  <= evcnt_base_reg + evcnt_shift_reg;
       req_seen_reg   <= req_reg;
       req_ok_reg     <= req_ok;
       req_tagged_reg <= (req_state == `LROC_SLOT_TAGGED);
