@@ -365,6 +365,7 @@ endclass
 // reference to the controller's plan, and lists every command it would execute.
 class lroc_frame_event;
   int        first;
+  int        last    = -1;
   bit [15:0] frame;
   string     kind;
   int        address = -1;
@@ -465,7 +466,10 @@ class lroc_frame_monitor;
           write_high  = frame[11:4];
         end
       end
-      default: add(first, frame, lroc_frame::name(frame[15:12]));
+      default: begin
+        add(first, frame, lroc_frame::name(frame[15:12]));
+        events[$].last = int'((end_bit - 1) / 4);
+      end
     endcase
   endfunction
 

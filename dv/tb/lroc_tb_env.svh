@@ -262,6 +262,7 @@ class lroc_env;
     busy_now = busy;
     if (busy) busy_count++;
     ctrl.see_busy(busy);
+    model.busy_sample(n, busy);
     if (per_low && busy) lroc_report::error("busy_o high during the periphery reset");
 
     // lanes

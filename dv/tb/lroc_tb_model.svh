@@ -12,10 +12,13 @@ localparam int LROC_CMD_EFFECT    = 5;   // command of frame F takes effect in F
 localparam int LROC_TAGBUS_DELAY  = 6;   // tag-bus word of t, offset k, evaluated in t + 6 + k
 localparam int LROC_UNSEL_FREE    = 5;   // unselected hit of h frees for hits of h + L + 5
 localparam int LROC_MARKER_GAP    = 2;   // next drain two crossings after the last end marker
+localparam int LROC_NEVER         = 32'h3FFF_FFFF;
 // Allowances where the specification gives no exact crossing
 localparam int LROC_DROP_SLACK    = 4;   // a drop reaching the regions
 localparam int LROC_CFG_BAND      = 3;   // trim_o following a configuration write
 localparam int LROC_COUNT_DELAY   = 8;   // a counted event shows in a register read
+localparam int LROC_TRAILER_SLACK = 3;   // trailer handed over before its block leaves
+localparam int LROC_BUSY_LAG      = 80;  // busy_o checked this many crossings behind
 
 // entry states seen by an allocation
 localparam int LROC_OCC_FREE      = 0;
@@ -127,6 +130,14 @@ class lroc_trigger;
   bit               received    = 1'b0;
   int               received_at = -1;
   bit               may_vanish  = 1'b0;
+  // slot occupancy for busy and reuse (sections 5.4, 5.5, 5.7)
+  int               request_last = -1;
+  int               taken_at     = -1;
+  int               free_lo      = LROC_NEVER;
+  int               free_hi      = LROC_NEVER;
+  int               trailer_at   = -1;
+  bit               no_timeout   = 1'b0;
+  bit               cleared      = 1'b0;
 endclass
 
 // -----------------------------------------------------------------------------
@@ -192,6 +203,16 @@ class lroc_model;
   lroc_trigger       emit_queue[$];
   lroc_trigger       all_triggers[$];
   lroc_trigger       request_queue[$];
+  lroc_trigger       slot_holder[`LROC_TAGS];
+
+  // busy_o and the timeout drops
+  lroc_trigger       busy_slots[$];
+  int                busy_obs[int];
+  int                busy_tag[int];
+  int                busy_checked    = -1;
+  int                busy_exact      = 0;
+  int                busy_open       = 0;
+  int                drop_written    = -1000;
 
   // matrix
   lroc_region_state  regions[int];
@@ -481,7 +502,7 @@ class lroc_model;
         ecr_pending = 1'b1;
         ecr_at      = n;
       end
-      "read_request": read_request(n, ev.frame[7:2]);
+      "read_request": read_request(n, ev.frame[7:2], ev.last);
       "clear":        clear(n);
       "injection":    ;
       default:        ;
@@ -587,13 +608,7 @@ class lroc_model;
     trig.bcnt     = bunch(trig.t);
 
     // slot
-    if (slots[trig.tag] != null) begin
-      if (!slots[trig.tag].received && slots[trig.tag].state != `LROC_SLOT_FREE)
-        trig.lost = 1'b1;
-      else if (slots[trig.tag].received && slots[trig.tag].received_at >= n - 1)
-        lroc_report::model_undecided($sformatf("slot %0d frees near the release of a trigger",
-                                               trig.tag));
-    end
+    trig.lost = !slot_free_for_release(trig.tag, n);
     if (trig.lost) begin
       lost_triggers++;
       lost_pending = 1'b1;
@@ -603,7 +618,10 @@ class lroc_model;
     end
     trig.accepted = 1'b1;
     trig.state    = `LROC_SLOT_PENDING;
+    trig.taken_at = n;
     slots[trig.tag] = trig;
+    slot_holder[trig.tag] = trig;
+    busy_slots.push_back(trig);
 
     // header flags
     if (bunch_error) trig.hflags[`LROC_HFLAG_BC_ERR] = 1'b1;
@@ -653,6 +671,7 @@ class lroc_model;
     trig.is_complete = 1'b1;
     trig.tagged_at   = n;
     trig.state       = trig.queued ? `LROC_SLOT_REQUESTED : `LROC_SLOT_TAGGED;
+    trig.no_timeout  = (regs[`LROC_REG_TIMEOUT] == 0);
     if (trig.dropped) return;
     start = trig.t - trig.latency;
     for (int h = start; h < start + trig.weff; h++) begin
@@ -711,7 +730,7 @@ class lroc_model;
   // ---------------------------------------------------------------------------
   // Request mode, timeout and clear (sections 5.6 to 5.8)
   // ---------------------------------------------------------------------------
-  function void read_request(int n, int tag);
+  function void read_request(int n, int tag, int last = -1);
     lroc_trigger trig;
     trig = slots[tag];
     if (!request_mode() || trig == null || trig.queued || trig.dropped ||
@@ -719,8 +738,9 @@ class lroc_model;
       cnt[`LROC_REG_CNT_REQERR].add(n);
       return;
     end
-    trig.queued    = 1'b1;
-    trig.queued_at = n;
+    trig.queued       = 1'b1;
+    trig.queued_at    = n;
+    trig.request_last = last;
     if (trig.state == `LROC_SLOT_TAGGED) trig.state = `LROC_SLOT_REQUESTED;
     request_queue.push_back(trig);
     emit_queue.push_back(trig);
@@ -734,14 +754,22 @@ class lroc_model;
       lroc_trigger trig;
       trig = slots[tag];
       if (trig == null || trig.queued || trig.dropped || trig.state != `LROC_SLOT_TAGGED) continue;
+      if (trig.no_timeout) continue;
       if (n - trig.tagged_at >= limit) begin
+        int written;
         trig.dropped = 1'b1;
         trig.state   = `LROC_SLOT_DROPPING;
         cnt[`LROC_REG_CNT_TIMEOUT].add(n);
+        // one drop per crossing, written in the crossing of the timeout at
+        // the earliest, evaluated in the next, slot Free in the one after
+        written      = (drop_written + 1 > n) ? drop_written + 1 : n;
+        drop_written = written;
+        trig.free_lo = written + 2;
+        trig.free_hi = written + 2;
         foreach (trig.hits[k]) begin
           trig.hits[k].dropped = 1'b1;
-          trig.hits[k].free_lo = n;
-          trig.hits[k].free_hi = n + LROC_DROP_SLACK;
+          trig.hits[k].free_lo = written;
+          trig.hits[k].free_hi = written;
         end
         slots[tag] = null;
       end
@@ -757,6 +785,9 @@ class lroc_model;
           trig.state == `LROC_SLOT_REQUESTED) begin
         trig.dropped = 1'b1;
         trig.state   = `LROC_SLOT_FREE;
+        trig.cleared = 1'b1;
+        trig.free_lo = n;
+        trig.free_hi = n;
         foreach (trig.hits[k]) begin
           trig.hits[k].dropped = 1'b1;
           trig.hits[k].free_lo = n;
@@ -957,6 +988,12 @@ class lroc_model;
     // events not yet received are lost without a trailer
     foreach (emit_queue[k]) if (!emit_queue[k].received) emit_queue[k].may_vanish = 1'b1;
     foreach (slots[k]) slots[k] = null;
+    foreach (busy_slots[k]) begin
+      if (busy_slots[k].free_hi > n) busy_slots[k].free_hi = n;
+      if (busy_slots[k].free_lo > n) busy_slots[k].free_lo = n;
+    end
+    foreach (slot_holder[k]) slot_holder[k] = null;
+    drop_written = -1000;
     pending.delete();
     request_queue.delete();
     announced.delete();
@@ -1092,7 +1129,99 @@ class lroc_model;
     trig.received    = 1'b1;
     trig.received_at = n;
     trig.state       = `LROC_SLOT_FREE;
+    if (trig.trailer_at >= 0 && trig.free_hi == LROC_NEVER)
+      trig.free_hi = trig.trailer_at + LROC_TRAILER_SLACK;
     if (slots[trig.tag] == trig) slots[trig.tag] = null;
     if (trig.hits.size() > trig.hit_cap) cnt[`LROC_REG_CNT_TRUNC].add(trig.t, n);
+  endfunction
+  // ---------------------------------------------------------------------------
+  // Slot occupancy and busy_o (sections 5.4, 5.5)
+  // ---------------------------------------------------------------------------
+  // A slot that becomes Free in crossing m is known only as a range of m. An
+  // event read out frees its slot after its window and its request and no
+  // later than the trailer's block leaving the lane.
+  function int slot_free_lo(lroc_trigger trig);
+    int from;
+    if (trig.free_lo != LROC_NEVER) return trig.free_lo;
+    if (!trig.queued || !trig.is_complete || trig.dropped) return LROC_NEVER;
+    from = (trig.queued_at > trig.tagged_at) ? trig.queued_at : trig.tagged_at;
+    return from + 1;
+  endfunction
+
+  function int slot_free_hi(lroc_trigger trig);
+    return trig.free_hi;
+  endfunction
+
+  // A trigger released in n finds the slot Free when it became Free in n - 1
+  // or earlier. A slot freed by a clear in n is Free for a release in n,
+  // because the clear is executed first.
+  function bit slot_free_for_release(int tag, int n);
+    lroc_trigger holder;
+    holder = slot_holder[tag];
+    if (holder == null) return 1'b1;
+    if (holder.cleared) return 1'b1;
+    if (slot_free_hi(holder) < n) return 1'b1;
+    if (slot_free_lo(holder) >= n) return 1'b0;
+    lroc_report::model_undecided($sformatf("slot %0d frees near the release of a trigger in %0d",
+                                           tag, n));
+    return 1'b1;
+  endfunction
+
+  // Busy in crossing s + 1 from the slots at the end of s: must is certain,
+  // may is possible.
+  function void busy_bounds(int s, output bit must, output bit may);
+    bit [`LROC_TAGS-1:0] must_tag;
+    bit [`LROC_TAGS-1:0] may_tag;
+    int                  next;
+    int                  must_count;
+    int                  may_count;
+    must_tag = 0;
+    may_tag  = 0;
+    foreach (busy_slots[k]) begin
+      lroc_trigger trig;
+      trig = busy_slots[k];
+      if (trig.taken_at > s) continue;
+      if (s < slot_free_lo(trig)) must_tag[trig.tag] = 1'b1;
+      if (s < slot_free_hi(trig)) may_tag[trig.tag] = 1'b1;
+    end
+    must_count = $countones(must_tag);
+    may_count  = $countones(may_tag);
+    next       = busy_tag[s];
+    must = must_count >= `LROC_BUSY_SLOTS || must_tag[next] || must_tag[(next+1)%`LROC_TAGS];
+    may  = may_count >= `LROC_BUSY_SLOTS || may_tag[next] || may_tag[(next+1)%`LROC_TAGS];
+  endfunction
+
+  // busy_o of crossing n, with the tag counter at the end of n; checked
+  // LROC_BUSY_LAG crossings later, when the trailers around it have arrived
+  function void busy_sample(int n, bit busy);
+    busy_tag[n] = tag_counter;
+    busy_obs[n] = in_per_reset ? -1 : int'(busy);
+    if (n - LROC_BUSY_LAG > busy_checked) busy_check_to(n - LROC_BUSY_LAG);
+  endfunction
+
+  function void busy_check_to(int last);
+    for (int c = busy_checked + 1; c <= last; c++) begin
+      bit must;
+      bit may;
+      busy_checked = c;
+      if (!busy_obs.exists(c) || !busy_tag.exists(c - 1) || busy_obs[c] < 0 ||
+          busy_obs[c-1] < 0)
+        continue;
+      busy_bounds(c - 1, must, may);
+      if (must != may) begin
+        busy_open++;
+        continue;
+      end
+      busy_exact++;
+      if (busy_obs[c] != int'(must))
+        lroc_report::error($sformatf("busy_o in crossing %0d is %0d, expected %0d", c, busy_obs[c],
+                                     must));
+    end
+    for (int k = 0; k < busy_slots.size(); k++) begin
+      if (busy_slots[k].free_hi < busy_checked - 1) begin
+        busy_slots.delete(k);
+        k--;
+      end
+    end
   endfunction
 endclass

@@ -11,12 +11,14 @@ class lroc_scoreboard;
   int        reads_checked   = 0;
   int        vanished_at     = -1;
 
-  // figures in crossings from the last bit of the trigger frame
+  // figures in crossings from the last bit of the trigger frame, or of the
+  // read-request frame when that came later
   int        first_block_max = -1;
   int        first_idle_max  = -1;
   int        trailer_max     = -1;
   int        prev_trailer    = -1000000;
   bit        check_targets   = 1'b1;
+  bit        check_trailer   = 1'b1;
   int        first_target    = 16;
   int        trailer_target  = 80;
 
@@ -39,6 +41,7 @@ class lroc_scoreboard;
     trig = model.emit_queue[next_event++];
     compare(trig, got);
     figures(trig, got);
+    trig.trailer_at = got.trailer_crossing;
     model.event_received(trig, n);
     events_checked++;
   endfunction
@@ -133,10 +136,12 @@ class lroc_scoreboard;
   function void figures(lroc_trigger trig, lroc_event_rec got);
     int first;
     int trailer;
+    int frame;
     bit idle;
-    first   = got.first_block_crossing - trig.frame_last;
-    trailer = got.trailer_crossing - trig.frame_last;
-    idle    = prev_trailer < trig.frame_last;
+    frame   = (trig.request_last > trig.frame_last) ? trig.request_last : trig.frame_last;
+    first   = got.first_block_crossing - frame;
+    trailer = got.trailer_crossing - frame;
+    idle    = prev_trailer < frame;
     if (first > first_block_max) first_block_max = first;
     if (trailer > trailer_max) trailer_max = trailer;
     if (idle && first > first_idle_max) first_idle_max = first;
@@ -147,7 +152,7 @@ class lroc_scoreboard;
       lroc_report::error($sformatf(
           "trigger %0d: first block left %0d crossings after the frame, target %0d", trig.t, first,
           first_target));
-    if (check_targets && trailer > trailer_target)
+    if (check_targets && check_trailer && trailer > trailer_target)
       lroc_report::error($sformatf(
           "trigger %0d: trailer left %0d crossings after the frame, target %0d", trig.t, trailer,
           trailer_target));
@@ -189,6 +194,9 @@ class lroc_scoreboard;
   endfunction
 
   function void final_check();
+    model.busy_check_to(lroc_report::crossing);
+    $display("FIGURES busy_crossings_checked=%0d busy_crossings_open=%0d", model.busy_exact,
+             model.busy_open);
     for (int k = next_event; k < model.emit_queue.size(); k++) begin
       lroc_trigger trig;
       trig = model.emit_queue[k];
