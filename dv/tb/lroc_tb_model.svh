@@ -212,6 +212,7 @@ class lroc_model;
   int                busy_checked    = -1;
   int                busy_exact      = 0;
   int                busy_open       = 0;
+  int                busy_high       = 0;
   int                drop_written    = -1000;
 
   // matrix
@@ -1196,6 +1197,7 @@ class lroc_model;
   function void busy_sample(int n, bit busy);
     busy_tag[n] = tag_counter;
     busy_obs[n] = in_per_reset ? -1 : int'(busy);
+    if (busy) busy_high++;
     if (n - LROC_BUSY_LAG > busy_checked) busy_check_to(n - LROC_BUSY_LAG);
   endfunction
 

@@ -195,8 +195,8 @@ class lroc_scoreboard;
 
   function void final_check();
     model.busy_check_to(lroc_report::crossing);
-    $display("FIGURES busy_crossings_checked=%0d busy_crossings_open=%0d", model.busy_exact,
-             model.busy_open);
+    $display("FIGURES busy_high=%0d busy_crossings_checked=%0d busy_crossings_open=%0d",
+             model.busy_high, model.busy_exact, model.busy_open);
     for (int k = next_event; k < model.emit_queue.size(); k++) begin
       lroc_trigger trig;
       trig = model.emit_queue[k];
