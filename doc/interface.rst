@@ -291,7 +291,9 @@ Dropping   Timed out, its drop not yet in the matrix
 ========== ===========================================================================================
 
 A released trigger finds the slot of its tag. If the slot is Free, the trigger is accepted and the slot
-becomes Pending in the crossing of release. If the slot is not Free, the trigger is lost. A lost
+becomes Pending in the crossing of release. If the slot is not Free, the trigger is lost. A slot that
+becomes Free after its trailer or its drop in crossing ``m`` is Free for a trigger released in crossing
+``m + 1`` or later. A lost
 trigger is counted, sets the lost-trigger flag in the header of the next accepted trigger, and still
 takes its tag and event count. A bunch error likewise flags the next accepted trigger. The window is complete in the crossing after its last tag-bus word is
 evaluated by the regions, and the slot becomes Tagged, or Requested when it is queued. A Requested slot
@@ -329,7 +331,10 @@ order.
 
 A slot that is Tagged and not queued for ``TIMEOUT`` crossings (counted from the crossing it became
 Tagged) enters Dropping. Its tag is dropped in the matrix and it becomes Free in the crossing after the
-regions evaluate the drop. The timeout is counted. ``TIMEOUT = 0`` disables it, and a slot that became Tagged
+regions evaluate the drop. The timeout is counted. The drop is written in the crossing the slot enters
+Dropping and is evaluated by the regions in the next crossing, so a slot that enters Dropping in
+crossing ``f`` is Free in ``f + 2``. Drops are written one per crossing, and slots that time out in
+the same crossing are dropped in ascending tag order. ``TIMEOUT = 0`` disables it, and a slot that became Tagged
 while it was 0 never times out. When a read request and
 the timeout meet on one slot in one crossing, the request wins.
 
@@ -345,9 +350,10 @@ the event being drained. Reading events complete as usual. A Dropping slot compl
 -------------------
 
 The matrix drains one event at a time, in queue order. A drain starts when its slot is Requested and
-every column has finished the previous drain. It reaches the regions in the later of two crossings:
-the crossing after the event's last tag-bus word, and the second crossing after the crossing in which
-the last column wrote the previous event's end marker. Drops go first, and a drop that waits in that
+every column has finished the previous drain. It reaches the regions in the latest of three crossings:
+the crossing after the event's last tag-bus word, the crossing after its read request takes effect
+(request mode), and the second crossing after the crossing in which the last column wrote the previous
+event's end marker. Drops go first, and a drop that waits in that
 crossing delays the drain by one crossing. Each column grants one entry per crossing in priority
 order: lowest region row first, then lowest region column, then lowest entry. When a column has no
 entry of the event left, it writes the event's end marker. A masked column stores no hits, drops its

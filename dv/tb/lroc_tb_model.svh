@@ -698,9 +698,9 @@ class lroc_model;
   // ---------------------------------------------------------------------------
   // Drains (section 5.9), with a range where the start is not pinned
   // ---------------------------------------------------------------------------
-  // A drain reaches the regions in the later of the crossing after its last
-  // tag-bus word and the second crossing after the previous event's last end
-  // marker. A column with n entries grants them in its first n crossings and
+  // A drain reaches the regions in the latest of the crossing after its last
+  // tag-bus word, the crossing after its read request and the second crossing
+  // after the previous event's last end marker. A column with n entries grants them in its first n crossings and
   // writes its marker in the next one.
   function void start_drains(int n);
     while (request_queue.size() > 0 && request_queue[0].is_complete) begin
@@ -714,6 +714,7 @@ class lroc_model;
       per_col.delete();
       start = trig.complete;
       if (last_marker + LROC_MARKER_GAP > start) start = last_marker + LROC_MARKER_GAP;
+      if (trig.queued_at + 1 > start) start = trig.queued_at + 1;
       foreach (trig.hits[k]) begin
         lroc_rhit rh;
         rh = trig.hits[k];

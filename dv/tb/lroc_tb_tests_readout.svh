@@ -534,20 +534,24 @@ endclass
 // -----------------------------------------------------------------------------
 // Random traffic in phases of random window and mode
 // -----------------------------------------------------------------------------
-// Triggers are Poisson at 1 MHz. In request mode most events are requested
-// after a random delay, some twice, and the rest time out.
+// Triggers are Poisson at 1 MHz, at design or three times design occupancy.
+// In request mode most events are requested after a random delay, some twice,
+// and the rest time out. A last, dense phase in request mode keeps triggers
+// seven crossings apart or more and requests late, so busy_o rises.
 class lroc_test_readout_random extends lroc_readout_test;
-  int triggers = 60;
-  int phases   = 4;
-  int seen     = 0;
+  int triggers    = 80;
+  int phases      = 4;
+  int seen        = 0;
+  int dense_from  = -1;
   int want_at[$];
   int want_tag[$];
 
-  localparam int TIMEOUT = 600;
+  localparam int TIMEOUT       = 600;
+  localparam int DENSE_TIMEOUT = 2000;
 
   function new();
     super.new("readout_random");
-    budget = 30000;
+    budget = 40000;
   endfunction
 
   virtual function void build();
@@ -561,21 +565,20 @@ class lroc_test_readout_random extends lroc_readout_test;
     start_rng();
     void'($value$plusargs("TRIGGERS=%d", triggers));
     void'($value$plusargs("PHASES=%d", phases));
-    h    = env.setup(latency);
-    d    = env.write(`LROC_REG_TIMEOUT, TIMEOUT, h);
-    from = d + 10;
+    h          = env.setup(latency);
+    d          = env.write(`LROC_REG_TIMEOUT, TIMEOUT, h);
+    from       = d + 10;
     first_mode = rng.below(2);
     for (int p = 0; p < phases; p++) begin
-      int window;
-      int request_mode;
-      window       = rng.range(1, 4);
-      request_mode = (p + first_mode) % 2;
-      d            = env.write(`LROC_REG_WINDOW, window - 1, from);
-      d            = env.write(`LROC_REG_MODE, request_mode, d);
-      h            = d + 10;
-      last_hit     = h + 40 * triggers;
-      env.sensor.background(h, last_hit, 1.0e-4, 2.0e-6);
-      noisy_pixels(h, last_hit);
+      int  window;
+      real rate;
+      window   = rng.range(1, 4);
+      rate     = rng.chance(1, 2) ? 3.0e-4 : 1.0e-4;
+      d        = env.write(`LROC_REG_WINDOW, window - 1, from);
+      d        = env.write(`LROC_REG_MODE, (p + first_mode) % 2, d);
+      h        = d + 10;
+      last_hit = h + 40 * triggers;
+      traffic(h, last_hit, rate);
       t = h + latency;
       for (int k = 0; k < triggers; k++) begin
         t += rng.exp_gap(40.0);
@@ -586,11 +589,30 @@ class lroc_test_readout_random extends lroc_readout_test;
       from = t + TIMEOUT + 100;
       env.note(from);
     end
+
+    // dense phase
+    d          = env.write(`LROC_REG_WINDOW, rng.range(0, 3), from);
+    d          = env.write(`LROC_REG_MODE, 1, d);
+    d          = env.write(`LROC_REG_TIMEOUT, DENSE_TIMEOUT, d);
+    h          = d + 10;
+    last_hit   = h + 12 * 2 * triggers;
+    dense_from = h + latency;
+    traffic(h, last_hit, 1.0e-4);
+    t = h + latency;
+    for (int k = 0; k < 2 * triggers; k++) begin
+      t += env.max2(7, rng.exp_gap(11.0));
+      if (t > last_hit + latency) break;
+      void'(trig(t));
+    end
+    from = t + 1600;
+    env.note(from);
     budget = from + 2000;
   endfunction
 
-  // four pixels firing every few crossings, so pulses pile up
-  function void noisy_pixels(int from, int to);
+  // clustered hits and noisy pixels, and four pixels firing every few
+  // crossings so that pulses pile up
+  function void traffic(int from, int to, real rate);
+    env.sensor.background(from, to, rate, 2.0e-6);
     for (int p = 0; p < 4; p++) begin
       int pixel;
       pixel = rng.below(8 * n_col() * 192);
@@ -599,17 +621,23 @@ class lroc_test_readout_random extends lroc_readout_test;
     end
   endfunction
 
-  // Requests follow the released triggers, with their actual tags.
+  // Requests follow the released triggers, with their actual tags. In the
+  // dense phase a tag is reused only once the event that last held it has
+  // been received, because the crossing in which its slot became Free is
+  // not seen at the ports.
   virtual function void on_crossing(int n);
+    if (dense_from >= 0 && n + 1 >= dense_from - 8) hold_reused_tag(n + 1);
     while (seen < env.model.all_triggers.size()) begin
       lroc_trigger trig;
-      trig = env.model.all_triggers[seen++];
+      bit          dense;
+      trig  = env.model.all_triggers[seen++];
+      dense = dense_from >= 0 && trig.t >= dense_from;
       if (!trig.accepted || !env.model.request_mode()) continue;
-      if (rng.chance(1, 10)) begin
-        env.note(trig.t + 7 + TIMEOUT + 10);
+      if (!dense && rng.chance(1, 10)) begin
+        env.note(trig.t + 10 + TIMEOUT + 10);
         continue;
       end
-      want_at.push_back(n + rng.range(2, 400));
+      want_at.push_back(n + (dense ? rng.range(2, 1400) : rng.range(2, 400)));
       want_tag.push_back(trig.tag);
       if (rng.chance(1, 8)) begin
         want_at.push_back(want_at[$] + rng.range(1, 6));
@@ -625,6 +653,21 @@ class lroc_test_readout_random extends lroc_readout_test;
       end
     end
     if (want_at.size() > 0) env.note(n + 2);
+  endfunction
+
+  function void hold_reused_tag(int first);
+    int          slot;
+    lroc_trigger holder;
+    slot = env.ctrl.first_slot_from(first);
+    if (env.ctrl.slot_first(slot) != first || !env.ctrl.plan.exists(slot)) return;
+    if (env.ctrl.plan[slot].code != `LROC_CODE_TRIGGER) return;
+    holder = env.model.slot_holder[env.ctrl.tag];
+    if (holder == null || holder.cleared) return;
+    if (holder.received && holder.received_at < first - 1) return;
+    if (!holder.received && env.model.slot_free_hi(holder) < first - 1) return;
+    lroc_report::info($sformatf("test holds the trigger frame of crossing %0d, tag %0d in use",
+                                first, env.ctrl.tag));
+    env.ctrl.plan.delete(slot);
   endfunction
 endclass
 
