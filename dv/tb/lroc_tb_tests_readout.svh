@@ -9,10 +9,27 @@
 // k mod 64 unless the controller withholds one.
 virtual class lroc_readout_test extends lroc_test;
   int      sent_tags = 0;
+  bit      short_run = 1'b0;
   lroc_rng rng;
 
   function new(string name);
     super.new(name);
+    short_run = $test$plusargs("SHORT");
+    if (short_run) quiet_length = 20;
+  endfunction
+
+  // A short run, for the full matrix, reads back only the counters of
+  // refused requests, timeouts, lost triggers and region losses.
+  virtual function void end_reads(int from);
+    int list[$];
+    if (!short_run) begin
+      super.end_reads(from);
+      return;
+    end
+    list = '{`LROC_REG_CNT_REQERR, `LROC_REG_CNT_TIMEOUT, `LROC_REG_CNT_LOST};
+    for (int c = 0; c < n_col(); c++)
+      if (env.model.cnt[`LROC_REG_CNT_LOSS0+c].total() > 0) list.push_back(`LROC_REG_CNT_LOSS0 + c);
+    foreach (list[k]) from = env.read(list[k], from) + 15;
   endfunction
 
   function void start_rng();
@@ -463,8 +480,10 @@ class lroc_test_expiry_trigger extends lroc_readout_test;
     // trigger in the expiry crossing; one crossing late and one early, where
     // the sixth entry is freed and its event is empty
     last = region_case(h + 2, 2, 20, 0, tags);
-    last = region_case(h + 42, 8 * n_col() - 2, 150, 1, tags);
-    last = region_case(h + 82, 10, 90, -1, tags);
+    if (!short_run) begin
+      last = region_case(h + 42, 8 * n_col() - 2, 150, 1, tags);
+      last = region_case(h + 82, 10, 90, -1, tags);
+    end
 
     // a hit of the crossing the tagged entry would have expired in is lost
     env.hit(3, 21, h + 2 + 10 + latency + 5, 1);
@@ -517,10 +536,11 @@ class lroc_test_tot_expiry extends lroc_readout_test;
       env.hit(2 * k + 8, 30, t - latency + k, latency + 3 + k % 2);
       env.hit(2 * k + 9, 31, t - latency + k, 30);
     end
-    void'(request(trig(t), t + 120));
+    void'(request(trig(t), t + 60));
+    if (short_run) return;
 
     // latency 0: every pulse of four crossings or more reports 15
-    t = env.setup(0, 4, t + 160);
+    t = env.setup(0, 4, t + 100);
     latency = 0;
     t = frame_start(t + 4);
     for (int k = 0; k < 4; k++) begin
