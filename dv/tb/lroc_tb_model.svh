@@ -213,6 +213,9 @@ class lroc_model;
   int                busy_exact      = 0;
   int                busy_open       = 0;
   int                busy_high       = 0;
+  int                busy_must[int];
+  int                busy_may[int];
+  int                busy_count_from = 0;
   int                drop_written    = -1000;
 
   // matrix
@@ -513,7 +516,10 @@ class lroc_model;
   function void write_register(int n, int address, int data);
     int mask;
     if (address == `LROC_REG_CNT_CLEAR) begin
-      if (data[0]) foreach (cnt[a]) cnt[a].clear(n);
+      if (data[0]) begin
+        foreach (cnt[a]) cnt[a].clear(n);
+        busy_count_from = n;
+      end
       return;
     end
     mask = reg_mask(address);
@@ -552,9 +558,8 @@ class lroc_model;
       if (!pix_rdata_known) r.mask = 16'hFE00;
     end else if (cnt.exists(address) && address < `LROC_REG_CNT_LOSS0 + n_col) begin
       cnt[address].range(n, r.lo, r.hi);
-      if (address == `LROC_REG_CNT_STALL || address == `LROC_REG_CNT_BUSY ||
-          address == `LROC_REG_CNT_CORRECT)
-        r.mask = 0;
+      if (address == `LROC_REG_CNT_STALL || address == `LROC_REG_CNT_CORRECT) r.mask = 0;
+      if (address == `LROC_REG_CNT_BUSY) busy_count_range(n, r.lo, r.hi);
     end else if (address == `LROC_REG_STATUS) begin
       // locked, no desync, stamps valid, BCRs checked after the first BCR
       r.lo   = orbit_written ? 16'h0009 : 16'h0019;
@@ -977,6 +982,7 @@ class lroc_model;
     per_reset_from = n;
     reset_registers();
     foreach (cnt[a]) cnt[a].clear(n);
+    busy_count_from = n;
     tag_counter   = 0;
     event_counter = 0;
     ecr_pending   = 1'b0;
@@ -1211,6 +1217,8 @@ class lroc_model;
           busy_obs[c-1] < 0)
         continue;
       busy_bounds(c - 1, must, may);
+      busy_must[c] = must;
+      busy_may[c]  = may;
       if (must != may) begin
         busy_open++;
         continue;
@@ -1226,5 +1234,21 @@ class lroc_model;
         k--;
       end
     end
+  endfunction
+
+  // CNT_BUSY read in crossing n: the crossings certainly busy up to the
+  // counting delay, and those possibly busy up to n
+  function void busy_count_range(int n, output int lo, output int hi);
+    busy_check_to(n - 1);
+    lo = 0;
+    hi = 1;
+    for (int c = busy_count_from + 1; c < n; c++) begin
+      if (!busy_must.exists(c)) continue;
+      if (c <= n - LROC_COUNT_DELAY) lo += busy_must[c];
+      hi += busy_may[c];
+    end
+    if (busy_must.exists(busy_count_from)) hi += busy_may[busy_count_from];
+    if (lo > 16'hFFFF) lo = 16'hFFFF;
+    if (hi > 16'hFFFF) hi = 16'hFFFF;
   endfunction
 endclass

@@ -23,7 +23,7 @@ virtual class lroc_readout_test extends lroc_test;
   virtual function void end_reads(int from);
     int list[$];
     if (!short_run) begin
-      super.end_reads(from);
+      super.end_reads(env.read(`LROC_REG_CNT_BUSY, from) + 15);
       return;
     end
     list = '{`LROC_REG_CNT_REQERR, `LROC_REG_CNT_TIMEOUT, `LROC_REG_CNT_LOST};
