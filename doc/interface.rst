@@ -227,7 +227,8 @@ window offset ``k``.
 A newer trigger ends the window of an older one. If the trigger for crossing ``t'`` follows the
 trigger for ``t`` with ``t' < t + W``, the older trigger selects only crossings ``t - L`` to
 ``t' - L - 1``, and its effective window is ``t' - t``. The header reports the effective window. A hit
-takes at most one tag.
+takes at most one tag. A lost trigger (section 5.4) ends the window of an older trigger like any other
+and selects no hits.
 
 The region stamp counters are 9 bits wide. The effective latency used inside the regions is ``L + 4``
 and must stay below 512, which holds for every legal latency.

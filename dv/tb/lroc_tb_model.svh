@@ -615,6 +615,15 @@ class lroc_model;
 
     // slot
     trig.lost = !slot_free_for_release(trig.tag, n);
+
+    // a newer trigger ends the window of an older one, a lost one as well
+    if (last_released != null && !last_released.is_complete && last_released.accepted &&
+        trig.t < last_released.t + last_released.window) begin
+      last_released.weff     = trig.t - last_released.t;
+      last_released.complete = last_released.t + LROC_TAGBUS_DELAY + last_released.weff;
+    end
+    last_released = trig;
+
     if (trig.lost) begin
       lost_triggers++;
       lost_pending = 1'b1;
@@ -639,13 +648,6 @@ class lroc_model;
       trig.mreset = 1'b1;
     end
 
-    // a newer trigger ends the window of an older one
-    if (last_released != null && !last_released.is_complete && last_released.accepted &&
-        trig.t < last_released.t + last_released.window) begin
-      last_released.weff     = trig.t - last_released.t;
-      last_released.complete = last_released.t + LROC_TAGBUS_DELAY + last_released.weff;
-    end
-    last_released = trig;
     trig.complete = trig.t + LROC_TAGBUS_DELAY + trig.weff;
     pending.push_back(trig);
 

@@ -270,17 +270,23 @@ class lroc_test_busy_full extends lroc_readout_test;
     s = frame_start(env.max2(d + 4, h + latency));
 
     // 56 triggers back to back, then one every eight crossings up to 63 in
-    // flight, where busy rises, and the one more trigger allowed
-    for (int k = 0; k < 64; k++) begin
+    // flight, where busy rises
+    for (int k = 0; k < 63; k++) begin
       t = (k < 56) ? s + k : s + 60 + 8 * (k - 56);
       env.hit(k % (8 * n_col()), 2 * (k / (8 * n_col())) + 100, t - latency, 1 + k % 6);
       order.push_back(trig(t));
     end
 
-    // one trigger past busy: tag 0 is still held, so it is lost
-    t          = t + 8;
+    // the one more trigger allowed, with a four-crossing window, and a
+    // trigger past busy inside that window: tag 0 is still held, so it is
+    // lost and leaves the window whole
+    void'(env.write(`LROC_REG_WINDOW, 3, t + 4));
+    t          = t + 24;
     lost_frame = frame_start(t);
-    void'(trig(t));
+    hit_span(t - latency, t - latency + 3, 150);
+    order.push_back(trig(t));
+    void'(trig(t + 2));
+    void'(env.write(`LROC_REG_WINDOW, 0, t + 8));
 
     // read everything in random order
     shuffle(order);
