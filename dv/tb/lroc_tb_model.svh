@@ -756,7 +756,9 @@ class lroc_model;
   endfunction
 
   function void timeouts(int n);
-    int limit;
+    int          limit;
+    int          first;
+    lroc_trigger due[$];
     limit = regs[`LROC_REG_TIMEOUT];
     if (limit == 0) return;
     foreach (slots[tag]) begin
@@ -764,24 +766,29 @@ class lroc_model;
       trig = slots[tag];
       if (trig == null || trig.queued || trig.dropped || trig.state != `LROC_SLOT_TAGGED) continue;
       if (trig.no_timeout) continue;
-      if (n - trig.tagged_at >= limit) begin
-        int written;
-        trig.dropped = 1'b1;
-        trig.state   = `LROC_SLOT_DROPPING;
-        cnt[`LROC_REG_CNT_TIMEOUT].add(n);
-        // one drop per crossing, written in the crossing of the timeout at
-        // the earliest, evaluated in the next, slot Free in the one after
-        written      = (drop_written + 1 > n) ? drop_written + 1 : n;
-        drop_written = written;
-        trig.free_lo = written + 2;
-        trig.free_hi = written + 2;
-        foreach (trig.hits[k]) begin
-          trig.hits[k].dropped = 1'b1;
-          trig.hits[k].free_lo = written;
-          trig.hits[k].free_hi = written;
-        end
-        slots[tag] = null;
+      if (n - trig.tagged_at >= limit) due.push_back(trig);
+    end
+    if (due.size() == 0) return;
+
+    // One drop per crossing, written in the crossing of the timeout at the
+    // earliest and evaluated in the next; the slot is Free in the one after.
+    // Drops of one crossing go in a free order, so each gets the whole span.
+    first        = (drop_written + 1 > n) ? drop_written + 1 : n;
+    drop_written = first + due.size() - 1;
+    foreach (due[k]) begin
+      lroc_trigger trig;
+      trig         = due[k];
+      trig.dropped = 1'b1;
+      trig.state   = `LROC_SLOT_DROPPING;
+      trig.free_lo = first + 2;
+      trig.free_hi = drop_written + 2;
+      cnt[`LROC_REG_CNT_TIMEOUT].add(n);
+      foreach (trig.hits[j]) begin
+        trig.hits[j].dropped = 1'b1;
+        trig.hits[j].free_lo = first;
+        trig.hits[j].free_hi = drop_written;
       end
+      slots[trig.tag] = null;
     end
   endfunction
 

@@ -369,6 +369,7 @@ class lroc_test_busy_next_tag extends lroc_readout_test;
       void'(request(trig(t), t + 4));
       t += 8;
     end
+
   endfunction
 endclass
 
@@ -444,6 +445,47 @@ class lroc_test_timeout extends lroc_readout_test;
       tag = trig(t);
       d   = env.write(`LROC_REG_TIMEOUT, 30, t + 20);
       void'(request(tag, d + 100));
+    end
+  endfunction
+endclass
+
+// -----------------------------------------------------------------------------
+// TIMEOUT written while Tagged slots are past the new limit
+// -----------------------------------------------------------------------------
+// Slots 0 and 1 are stale while tags 2 to 63 are read, so busy stays high from
+// the release of tag 62. A TIMEOUT write taking effect in D times both out in
+// D. Their drops go in D and D + 1, so both slots are Free in D + 3 and busy
+// falls in D + 4.
+class lroc_test_timeout_write extends lroc_readout_test;
+  function new();
+    super.new("timeout_write");
+    budget = 2500;
+  endfunction
+
+  virtual function void build();
+    int h;
+    int d;
+    int t;
+    latency = 20;
+    h = env.setup(latency);
+    d = env.write(`LROC_REG_MODE, 1, h);
+    d = env.write(`LROC_REG_TIMEOUT, 3000, d);
+    t = frame_start(env.max2(d + 4, h + latency));
+    for (int k = 0; k < 64; k++) begin
+      int tag;
+      env.hit((7 * k) % (8 * n_col()), 2 * (k % 8) + 1, t - latency, 2);
+      tag = trig(t);
+      if (tag > 1) void'(request(tag, t + 4));
+      t += 8;
+    end
+    d = env.write(`LROC_REG_TIMEOUT, 40, t + 40);
+
+    // the tags are free again
+    t = frame_start(d + 20);
+    for (int k = 0; k < 4; k++) begin
+      env.hit((5 * k) % (8 * n_col()), 185, t - latency, 2);
+      void'(request(trig(t), t + 4));
+      t += 8;
     end
   endfunction
 endclass
@@ -709,6 +751,7 @@ class lroc_tests_readout;
       "busy_full":       begin lroc_test_busy_full t = new; return t; end
       "busy_next_tag":   begin lroc_test_busy_next_tag t = new; return t; end
       "timeout":         begin lroc_test_timeout t = new; return t; end
+      "timeout_write":   begin lroc_test_timeout_write t = new; return t; end
       "expiry_trigger":  begin lroc_test_expiry_trigger t = new; return t; end
       "tot_expiry":      begin lroc_test_tot_expiry t = new; return t; end
       "readout_random":  begin lroc_test_readout_random t = new; return t; end
