@@ -491,6 +491,67 @@ class lroc_test_timeout_write extends lroc_readout_test;
 endclass
 
 // -----------------------------------------------------------------------------
+// Slot reuse right after a timeout
+// -----------------------------------------------------------------------------
+// Tags 0 and 1 are stale, triggered two crossings apart, and time out in f and
+// f + 2, so their slots are Free in f + 2 and f + 4. After the wrap a frame
+// past busy releases tag 0 in f + 3, which is accepted, and tag 1 in f + 4,
+// which is lost.
+class lroc_test_slot_reuse extends lroc_readout_test;
+  localparam int TIMEOUT = 599;
+  int reuse_frame = -1;
+
+  function new();
+    super.new("slot_reuse");
+    budget = 2500;
+  endfunction
+
+  virtual function void build();
+    int h;
+    int d;
+    int t;
+    int t0;
+    int f;
+    latency = 20;
+    h  = env.setup(latency);
+    d  = env.write(`LROC_REG_MODE, 1, h);
+    d  = env.write(`LROC_REG_TIMEOUT, TIMEOUT, d);
+    t0 = frame_start(env.max2(d + 4, h + latency));
+    f  = t0 + 7 + TIMEOUT;
+
+    env.hit(1, 1, t0 - latency, 2);
+    env.hit(3, 3, t0 + 2 - latency, 2);
+    void'(trig(t0));
+    void'(trig(t0 + 2));
+    t = t0 + 8;
+    for (int k = 2; k < 64; k++) begin
+      env.hit((7 * k) % (8 * n_col()), 2 * (k % 8) + 21, t - latency, 2);
+      void'(request(trig(t), t + 4));
+      t += 8;
+    end
+
+    // released in f + 3 and f + 4
+    reuse_frame = f + 3 - LROC_RELEASE_DELAY;
+    if (frame_start(reuse_frame) != reuse_frame)
+      lroc_report::error("test: the reuse frame does not start a frame");
+    env.hit(5, 60, reuse_frame - latency, 2);
+    env.hit(7, 62, reuse_frame + 1 - latency, 2);
+    void'(request(trig(reuse_frame), reuse_frame + 12));
+    void'(request(trig(reuse_frame + 1), reuse_frame + 16));
+
+    // the next accepted trigger carries the lost-trigger flag
+    t = frame_start(reuse_frame + 60);
+    env.hit(9, 90, t - latency, 2);
+    void'(request(trig(t), t + 4));
+  endfunction
+
+  virtual function void on_crossing(int n);
+    if (n == reuse_frame - 1) env.ctrl.honour_busy = 1'b0;
+    if (n == reuse_frame) env.ctrl.honour_busy = 1'b1;
+  endfunction
+endclass
+
+// -----------------------------------------------------------------------------
 // Trigger in the crossing an entry expires, five entries of the region tagged
 // -----------------------------------------------------------------------------
 class lroc_test_expiry_trigger extends lroc_readout_test;
@@ -752,6 +813,7 @@ class lroc_tests_readout;
       "busy_next_tag":   begin lroc_test_busy_next_tag t = new; return t; end
       "timeout":         begin lroc_test_timeout t = new; return t; end
       "timeout_write":   begin lroc_test_timeout_write t = new; return t; end
+      "slot_reuse":      begin lroc_test_slot_reuse t = new; return t; end
       "expiry_trigger":  begin lroc_test_expiry_trigger t = new; return t; end
       "tot_expiry":      begin lroc_test_tot_expiry t = new; return t; end
       "readout_random":  begin lroc_test_readout_random t = new; return t; end
