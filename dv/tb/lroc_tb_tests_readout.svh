@@ -672,6 +672,8 @@ class lroc_test_readout_random extends lroc_readout_test;
   int phases      = 4;
   int seen        = 0;
   int dense_from  = -1;
+  int early       = 0;
+  bit early_done[int];
   int want_at[$];
   int want_tag[$];
 
@@ -694,6 +696,7 @@ class lroc_test_readout_random extends lroc_readout_test;
     start_rng();
     void'($value$plusargs("TRIGGERS=%d", triggers));
     void'($value$plusargs("PHASES=%d", phases));
+    void'($value$plusargs("EARLY=%d", early));
     h          = env.setup(latency);
     d          = env.write(`LROC_REG_TIMEOUT, TIMEOUT, h);
     from       = d + 10;
@@ -750,18 +753,28 @@ class lroc_test_readout_random extends lroc_readout_test;
     end
   endfunction
 
-  // Requests follow the released triggers, with their actual tags. In the
-  // dense phase a tag is reused only once the event that last held it has
-  // been received, because the crossing in which its slot became Free is
-  // not seen at the ports.
+  // Requests follow the released triggers, with their actual tags. With
+  // +EARLY=p, p percent are sent in the first frame after the trigger frame,
+  // so many find the window still open. In the dense phase a tag is reused
+  // only once the event that last held it has been received, because the
+  // crossing in which its slot became Free is not seen at the ports.
   virtual function void on_crossing(int n);
     if (dense_from >= 0 && n + 1 >= dense_from - 8) hold_reused_tag(n + 1);
+    if (early > 0 && env.model.request_mode()) begin
+      for (int t = n; t < n + 4; t++) begin
+        if (!env.model.announced.exists(t) || env.model.announced[t].frame_first != n) continue;
+        if (rng.below(100) >= early) continue;
+        early_done[t] = 1'b1;
+        want_at.push_back(n + 1);
+        want_tag.push_back(env.model.announced[t].frame_tag);
+      end
+    end
     while (seen < env.model.all_triggers.size()) begin
       lroc_trigger trig;
       bit          dense;
       trig  = env.model.all_triggers[seen++];
       dense = dense_from >= 0 && trig.t >= dense_from;
-      if (!trig.accepted || !env.model.request_mode()) continue;
+      if (!trig.accepted || !env.model.request_mode() || early_done.exists(trig.t)) continue;
       if (!dense && rng.chance(1, 10)) begin
         env.note(trig.t + 10 + TIMEOUT + 10);
         continue;
