@@ -245,6 +245,60 @@ class lroc_test_request_pending extends lroc_readout_test;
 endclass
 
 // -----------------------------------------------------------------------------
+// Request mode: a burst of requests that fills the request queue
+// -----------------------------------------------------------------------------
+// 63 Tagged events of about ten hits each are requested one per frame, faster
+// than one lane reads them, so the queue fills up to several dozen tags. A
+// request for a Pending slot goes ahead of an older Tagged one requested
+// later. The trailer target does not apply to a queue this deep.
+class lroc_test_request_burst extends lroc_readout_test;
+  function new();
+    super.new("request_burst");
+    budget = 4000;
+  endfunction
+
+  virtual function void build();
+    int h;
+    int d;
+    int s;
+    int t;
+    int from;
+    int order[$];
+    latency = 40;
+    start_rng();
+    env.sb.check_trailer = 1'b0;
+    h = env.setup(latency);
+    d = env.write(`LROC_REG_MODE, 1, h);
+    d = env.write(`LROC_REG_TIMEOUT, 0, d);
+    s = frame_start(env.max2(d + 4, h + latency));
+    for (int k = 0; k < 62; k++) begin
+      t = s + k;
+      for (int j = 0; j < 5; j++)
+        env.sensor.cluster(rng.below(8 * n_col() - 1), rng.below(191), t - latency,
+                           rng.range(1, 8), 2);
+      order.push_back(trig(t));
+    end
+
+    // a Pending slot requested ahead of the older Tagged slot 0
+    t = frame_start(t + 40);
+    env.sensor.cluster(4, 4, t - latency + 0, 3, 4);
+    void'(request(trig(t), t + 4));
+    void'(request(order[0], t + 4));
+    order.delete(0);
+
+    // the rest back to back in random order, one of them twice, and tag 63,
+    // which is Free
+    shuffle(order);
+    from = t + 8;
+    foreach (order[k]) begin
+      from = request(order[k], from - LROC_CMD_EFFECT + 1);
+      if (k == 10) from = request(order[3], from - LROC_CMD_EFFECT + 1);
+    end
+    void'(request(63, from - LROC_CMD_EFFECT + 1));
+  endfunction
+endclass
+
+// -----------------------------------------------------------------------------
 // 63 and 64 slots in flight, a trigger past busy, and tag wrap
 // -----------------------------------------------------------------------------
 class lroc_test_busy_full extends lroc_readout_test;
@@ -822,6 +876,7 @@ class lroc_tests_readout;
       "windows":         begin lroc_test_windows t = new; return t; end
       "request_order":   begin lroc_test_request_order t = new; return t; end
       "request_pending": begin lroc_test_request_pending t = new; return t; end
+      "request_burst":   begin lroc_test_request_burst t = new; return t; end
       "busy_full":       begin lroc_test_busy_full t = new; return t; end
       "busy_next_tag":   begin lroc_test_busy_next_tag t = new; return t; end
       "timeout":         begin lroc_test_timeout t = new; return t; end
