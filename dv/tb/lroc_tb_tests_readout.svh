@@ -245,6 +245,70 @@ class lroc_test_request_pending extends lroc_readout_test;
 endclass
 
 // -----------------------------------------------------------------------------
+// Request mode: the crossing a requested drain reaches the regions
+// -----------------------------------------------------------------------------
+// A full region of six Tagged entries gets one entry back when one of its
+// events is drained. A drain grant evaluated in x frees the entry for a hit
+// of x - 1, so of two probe hits in x - 2 and x - 1 the first is lost and the
+// second stored. A Tagged slot requested in r is drained from r + 1, and a
+// slot requested while Pending from the crossing after its tag-bus word.
+class lroc_test_request_drain extends lroc_readout_test;
+  function new();
+    super.new("request_drain");
+    budget = 2000;
+  endfunction
+
+  // six hits of one region, each selected by a trigger of its own
+  function void fill_region(int col, int row, int h0, int count, ref int tags[$]);
+    for (int k = 0; k < count; k++) begin
+      env.hit(col + k % 2, row + (k / 2) % 2, h0 + 2 * k, 1);
+      tags.push_back(trig(h0 + 2 * k + latency));
+    end
+  endfunction
+
+  virtual function void build();
+    int h;
+    int d;
+    int r;
+    int t;
+    int probe;
+    int tags[$];
+    int late[$];
+    latency = 40;
+    h = env.setup(latency);
+    d = env.write(`LROC_REG_MODE, 1, h);
+    d = env.write(`LROC_REG_TIMEOUT, 0, d);
+    h = env.max2(d + 2, h);
+
+    // Tagged slot requested in r: grant in r + 1, probes in r - 1 and r
+    fill_region(2, 20, h + 4, 6, tags);
+    r = frame_start(h + 4 + 10 + latency + 20) + LROC_CMD_EFFECT;
+    request_at(tags[0], r);
+    env.hit(3, 21, r - 1, 1);
+    env.hit(2, 21, r, 1);
+    probe = trig(r + latency);
+
+    // Pending slot requested in t + 6, the crossing of its tag-bus word:
+    // grant in t + 7, probes in t + 5 and t + 6
+    t = frame_start(r + latency + 40) + 3;
+    fill_region(12, 80, t - latency - 10, 5, late);
+    env.hit(12, 80, t - latency, 1);
+    late.push_back(trig(t));
+    request_at(late[$], t + 6);
+    env.hit(13, 81, t + 5, 1);
+    env.hit(12, 81, t + 6, 1);
+    late.push_back(trig(t + 6 + latency));
+
+    // read the rest
+    d = t + 6 + latency + 20;
+    d = request(probe, d);
+    for (int k = 1; k < tags.size(); k++) d = request(tags[k], d);
+    for (int k = 0; k < late.size() - 2; k++) d = request(late[k], d);
+    d = request(late[$], d);
+  endfunction
+endclass
+
+// -----------------------------------------------------------------------------
 // Request mode: a burst of requests that fills the request queue
 // -----------------------------------------------------------------------------
 // 63 Tagged events of about ten hits each are requested one per frame, faster
@@ -877,6 +941,7 @@ class lroc_tests_readout;
       "request_order":   begin lroc_test_request_order t = new; return t; end
       "request_pending": begin lroc_test_request_pending t = new; return t; end
       "request_burst":   begin lroc_test_request_burst t = new; return t; end
+      "request_drain":   begin lroc_test_request_drain t = new; return t; end
       "busy_full":       begin lroc_test_busy_full t = new; return t; end
       "busy_next_tag":   begin lroc_test_busy_next_tag t = new; return t; end
       "timeout":         begin lroc_test_timeout t = new; return t; end
