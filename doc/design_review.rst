@@ -28,17 +28,17 @@ The findings of the first review are listed in the following table.
      - Request mode, four-crossing window, request while Pending: the drain could start before the window's last tag-bus word, or never.
      - high
      - Queued bit per slot. A slot queued while Pending becomes Requested when the window completes. Drains start only on Requested.
-     - Message model ``slot_messages`` (``make model``). Trigger-table bench with a request in each crossing of an open window: not yet written.
+     - Message model ``slot_messages`` (``make model``). ``top2_readout_request_pending``, ``top2_readout_request_drain``. Trigger-table bench with a request in each crossing of an open window: not yet written.
    * - 2
      - Timeout drop in the control pipeline while a request for the same tag arrives: hang, or a reused tag out of order.
      - high
      - Dropping state. A request that finds Dropping is refused and counted. Free once the drop reached the matrix.
-     - Message model ``slot_messages`` (``make model``). Trigger-table bench with a request in each crossing from timeout to Free: not yet written.
+     - Message model ``slot_messages`` (``make model``). ``top2_readout_timeout``, ``top2_readout_slot_reuse``. Trigger-table bench with a request in each crossing from timeout to Free: not yet written.
    * - 3
      - Request mode, one stale unrequested event: the tag counter wraps onto its slot with busy low.
      - high
      - Busy also while the slot of the next tag or the one after it is not Free. Controller obligation in interface 5.5.
-     - Top-level tag-wrap tests: not yet written.
+     - ``top2_readout_busy_next_tag``, ``top2_readout_busy_full``.
    * - 4
      - Clear in the second crossing of a four-crossing window: later words tag entries with a freed tag.
      - high
