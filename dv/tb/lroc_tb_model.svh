@@ -136,6 +136,7 @@ class lroc_trigger;
   int               free_lo      = LROC_NEVER;
   int               free_hi      = LROC_NEVER;
   int               trailer_at   = -1;
+  int               marker_at    = -1;
   bit               no_timeout   = 1'b0;
   bit               cleared      = 1'b0;
 endclass
@@ -732,6 +733,7 @@ class lroc_model;
         if (per_col[rh.ccol] > longest) longest = per_col[rh.ccol];
       end
       trig.drain_start = start;
+      trig.marker_at   = start + longest;
       last_marker      = start + longest;
     end
   endfunction
@@ -1155,13 +1157,14 @@ class lroc_model;
   // Slot occupancy and busy_o (sections 5.4, 5.5)
   // ---------------------------------------------------------------------------
   // A slot that becomes Free in crossing m is known only as a range of m. An
-  // event read out frees its slot after its window and its request and no
-  // later than the trailer's block leaving the lane.
+  // event read out frees its slot after its window, its request and its last
+  // end marker, and no later than the trailer's block leaving the lane.
   function int slot_free_lo(lroc_trigger trig);
     int from;
     if (trig.free_lo != LROC_NEVER) return trig.free_lo;
     if (!trig.queued || !trig.is_complete || trig.dropped) return LROC_NEVER;
     from = (trig.queued_at > trig.tagged_at) ? trig.queued_at : trig.tagged_at;
+    if (trig.marker_at > from) from = trig.marker_at;
     return from + 1;
   endfunction
 

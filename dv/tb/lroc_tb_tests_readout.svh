@@ -78,6 +78,24 @@ virtual class lroc_readout_test extends lroc_test;
     end
   endfunction
 
+  // A trigger frame whose tag was last held by an event not yet received is
+  // dropped from the plan, because the crossing in which that slot became
+  // Free is not seen at the ports.
+  function void hold_reused_tag(int first);
+    int          slot;
+    lroc_trigger holder;
+    slot = env.ctrl.first_slot_from(first);
+    if (env.ctrl.slot_first(slot) != first || !env.ctrl.plan.exists(slot)) return;
+    if (env.ctrl.plan[slot].code != `LROC_CODE_TRIGGER) return;
+    holder = env.model.slot_holder[env.ctrl.tag];
+    if (holder == null || holder.cleared) return;
+    if (holder.received && holder.received_at < first - 1) return;
+    if (!holder.received && env.model.slot_free_hi(holder) < first - 1) return;
+    lroc_report::info($sformatf("test holds the trigger frame of crossing %0d, tag %0d in use",
+                                first, env.ctrl.tag));
+    env.ctrl.plan.delete(slot);
+  endfunction
+
   function void shuffle(ref int list[$]);
     for (int k = list.size() - 1; k > 0; k--) begin
       int j;
@@ -429,6 +447,45 @@ class lroc_test_busy_full extends lroc_readout_test;
   virtual function void on_crossing(int n);
     if (n == lost_frame - 1) env.ctrl.honour_busy = 1'b0;
     if (n == lost_frame) env.ctrl.honour_busy = 1'b1;
+  endfunction
+endclass
+
+// -----------------------------------------------------------------------------
+// Busy in automatic mode: events drained slower than they are triggered
+// -----------------------------------------------------------------------------
+// Triggers come every eight crossings with twelve single-pixel hits in one
+// core column in a four-crossing window. The column grants one entry per
+// crossing, so the drains fall behind, events queue up until busy rises and
+// the controller holds triggers back. One lane sends faster than one column
+// drains, so the end-of-column FIFOs do not fill. Tags are reused only after
+// their event has been received.
+class lroc_test_busy_auto extends lroc_readout_test;
+  int first_trigger = -1;
+
+  function new();
+    super.new("busy_auto");
+    budget = 6000;
+  endfunction
+
+  virtual function void build();
+    int h;
+    int t;
+    latency = 40;
+    start_rng();
+    env.sb.check_trailer = 1'b0;
+    h = env.setup(latency, 4);
+    t = frame_start(h + latency + 4);
+    first_trigger = t;
+    for (int k = 0; k < 220; k++) begin
+      for (int j = 0; j < 12; j++)
+        env.hit(rng.below(8), rng.below(192), t - latency + rng.below(4), rng.range(1, 3));
+      env.trigger(t);
+      t += 8;
+    end
+  endfunction
+
+  virtual function void on_crossing(int n);
+    if (first_trigger >= 0 && n + 1 > first_trigger) hold_reused_tag(n + 1);
   endfunction
 endclass
 
@@ -874,8 +931,7 @@ class lroc_test_readout_random extends lroc_readout_test;
   // Requests follow the released triggers, with their actual tags. With
   // +EARLY=p, p percent are sent in the first frame after the trigger frame,
   // so many find the window still open. In the dense phase a tag is reused
-  // only once the event that last held it has been received, because the
-  // crossing in which its slot became Free is not seen at the ports.
+  // only once the event that last held it has been received.
   virtual function void on_crossing(int n);
     if (dense_from >= 0 && n + 1 >= dense_from - 8) hold_reused_tag(n + 1);
     if (early > 0 && env.model.request_mode()) begin
@@ -915,20 +971,6 @@ class lroc_test_readout_random extends lroc_readout_test;
     if (want_at.size() > 0) env.note(n + 2);
   endfunction
 
-  function void hold_reused_tag(int first);
-    int          slot;
-    lroc_trigger holder;
-    slot = env.ctrl.first_slot_from(first);
-    if (env.ctrl.slot_first(slot) != first || !env.ctrl.plan.exists(slot)) return;
-    if (env.ctrl.plan[slot].code != `LROC_CODE_TRIGGER) return;
-    holder = env.model.slot_holder[env.ctrl.tag];
-    if (holder == null || holder.cleared) return;
-    if (holder.received && holder.received_at < first - 1) return;
-    if (!holder.received && env.model.slot_free_hi(holder) < first - 1) return;
-    lroc_report::info($sformatf("test holds the trigger frame of crossing %0d, tag %0d in use",
-                                first, env.ctrl.tag));
-    env.ctrl.plan.delete(slot);
-  endfunction
 endclass
 
 // -----------------------------------------------------------------------------
@@ -944,6 +986,7 @@ class lroc_tests_readout;
       "request_drain":   begin lroc_test_request_drain t = new; return t; end
       "busy_full":       begin lroc_test_busy_full t = new; return t; end
       "busy_next_tag":   begin lroc_test_busy_next_tag t = new; return t; end
+      "busy_auto":       begin lroc_test_busy_auto t = new; return t; end
       "timeout":         begin lroc_test_timeout t = new; return t; end
       "timeout_write":   begin lroc_test_timeout_write t = new; return t; end
       "slot_reuse":      begin lroc_test_slot_reuse t = new; return t; end
