@@ -415,7 +415,7 @@ class lroc_test_busy_full extends lroc_readout_test;
 
     // the one more trigger allowed, with a four-crossing window, and a
     // trigger past busy inside that window: tag 0 is still held, so it is
-    // lost and leaves the window whole
+    // lost, and it still ends that window
     void'(env.write(`LROC_REG_WINDOW, 3, t + 4));
     t          = t + 24;
     lost_frame = frame_start(t);
@@ -427,12 +427,14 @@ class lroc_test_busy_full extends lroc_readout_test;
     // read everything in random order
     shuffle(order);
     from = t + 20;
-    foreach (order[k]) from = request(order[k], from + rng.range(6, 14));
+    foreach (order[k])
+      from = request(order[k], short_run ? from - LROC_CMD_EFFECT + 1 : from + rng.range(6, 14));
 
     // the next trigger takes tag 1 and carries the lost-trigger flag
-    t = frame_start(from + 150);
+    t = frame_start(from + (short_run ? 40 : 150));
     env.hit(5, 5, t - latency, 3);
     from = request(trig(t), t + 8);
+    if (short_run) return;
 
     // automatic mode, tags wrap past 63 again
     d = env.write(`LROC_REG_MODE, 0, from + 40);
