@@ -332,12 +332,13 @@ order.
 
 A slot that is Tagged and not queued for ``TIMEOUT`` crossings (counted from the crossing it became
 Tagged) enters Dropping. Its tag is dropped in the matrix and it becomes Free in the crossing after the
-regions evaluate the drop. The timeout is counted. The drop is written in the crossing the slot enters
-Dropping and is evaluated by the regions in the next crossing, so a slot that enters Dropping in
-crossing ``f`` is Free in ``f + 2``. Drops are written one per crossing, and the order in which slots that
-time out in the same crossing are dropped is free. ``TIMEOUT = 0`` disables it, and a slot that became Tagged
-while it was 0 never times out. When a read request and
-the timeout meet on one slot in one crossing, the request wins.
+regions evaluate the drop. The timeout is counted. ``TIMEOUT = 0`` disables it, and a slot that became
+Tagged while it was 0 never times out. When a read request and the timeout meet on one slot in one
+crossing, the request wins.
+
+The drop is written in the crossing the slot enters Dropping and is evaluated by the regions in the
+next crossing, so a slot that enters Dropping in crossing ``f`` is Free in ``f + 2``. Drops are written
+one per crossing, and the order in which slots that time out in the same crossing are dropped is free.
 
 5.8 Clear
 ---------
