@@ -121,10 +121,13 @@ Every feature not yet built, test not yet passing and check not yet run is liste
 
 - The trigger table and the event builder have no testbench of their own yet. They are run only
   through the top-level tests, and the protocol-model counterexamples are not yet directed tests.
-- The top-level tests cover automatic mode with one-crossing windows and one lane. Request mode,
-  windows of 2 to 4 crossings, read requests, busy and tag wrap, clear, timeout, the hit cap, BCR and
-  ECR under traffic, injection, monitoring blocks, desync detection and 2 to 4 lanes are in the RTL
-  but not yet exercised by a test.
+- The top-level tests cover automatic and request mode, windows of 1 to 4 crossings, read requests,
+  busy, tag wrap and the timeout, with one lane. Clear, the hit cap, BCR and ECR under traffic,
+  injection, monitoring blocks, desync detection and 2 to 4 lanes are in the RTL but not yet
+  exercised by a test.
+- `top2_readout_timeout_write` fails: after a write to `TIMEOUT`, Tagged slots past the new limit
+  time out one crossing after the write takes effect instead of in that crossing, so `busy_o` falls
+  one crossing late.
 - The latency and occupancy targets of the requirements (80-crossing trailer over 2,000 triggers at
   design occupancy, no hit loss at design occupancy, exact overflow counts at three times design
   occupancy, no busy at twice design occupancy with four-crossing windows and two lanes) are not yet
