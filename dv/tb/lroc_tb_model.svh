@@ -12,10 +12,13 @@ localparam int LROC_CMD_EFFECT    = 5;   // command of frame F takes effect in F
 localparam int LROC_TAGBUS_DELAY  = 6;   // tag-bus word of t, offset k, evaluated in t + 6 + k
 localparam int LROC_UNSEL_FREE    = 5;   // unselected hit of h frees for hits of h + L + 5
 localparam int LROC_MARKER_GAP    = 2;   // next drain two crossings after the last end marker
+localparam int LROC_NEVER         = 32'h3FFF_FFFF;
 // Allowances where the specification gives no exact crossing
 localparam int LROC_DROP_SLACK    = 4;   // a drop reaching the regions
 localparam int LROC_CFG_BAND      = 3;   // trim_o following a configuration write
 localparam int LROC_COUNT_DELAY   = 8;   // a counted event shows in a register read
+localparam int LROC_TRAILER_SLACK = 3;   // trailer handed over before its block leaves
+localparam int LROC_BUSY_LAG      = 80;  // busy_o checked this many crossings behind
 
 // entry states seen by an allocation
 localparam int LROC_OCC_FREE      = 0;
@@ -127,6 +130,15 @@ class lroc_trigger;
   bit               received    = 1'b0;
   int               received_at = -1;
   bit               may_vanish  = 1'b0;
+  // slot occupancy for busy and reuse (sections 5.4, 5.5, 5.7)
+  int               request_last = -1;
+  int               taken_at     = -1;
+  int               free_lo      = LROC_NEVER;
+  int               free_hi      = LROC_NEVER;
+  int               trailer_at   = -1;
+  int               marker_at    = -1;
+  bit               no_timeout   = 1'b0;
+  bit               cleared      = 1'b0;
 endclass
 
 // -----------------------------------------------------------------------------
@@ -192,6 +204,20 @@ class lroc_model;
   lroc_trigger       emit_queue[$];
   lroc_trigger       all_triggers[$];
   lroc_trigger       request_queue[$];
+  lroc_trigger       slot_holder[`LROC_TAGS];
+
+  // busy_o and the timeout drops
+  lroc_trigger       busy_slots[$];
+  int                busy_obs[int];
+  int                busy_tag[int];
+  int                busy_checked    = -1;
+  int                busy_exact      = 0;
+  int                busy_open       = 0;
+  int                busy_high       = 0;
+  int                busy_must[int];
+  int                busy_may[int];
+  int                busy_count_from = 0;
+  int                drop_written    = -1000;
 
   // matrix
   lroc_region_state  regions[int];
@@ -481,7 +507,7 @@ class lroc_model;
         ecr_pending = 1'b1;
         ecr_at      = n;
       end
-      "read_request": read_request(n, ev.frame[7:2]);
+      "read_request": read_request(n, ev.frame[7:2], ev.last);
       "clear":        clear(n);
       "injection":    ;
       default:        ;
@@ -491,7 +517,10 @@ class lroc_model;
   function void write_register(int n, int address, int data);
     int mask;
     if (address == `LROC_REG_CNT_CLEAR) begin
-      if (data[0]) foreach (cnt[a]) cnt[a].clear(n);
+      if (data[0]) begin
+        foreach (cnt[a]) cnt[a].clear(n);
+        busy_count_from = n;
+      end
       return;
     end
     mask = reg_mask(address);
@@ -530,9 +559,8 @@ class lroc_model;
       if (!pix_rdata_known) r.mask = 16'hFE00;
     end else if (cnt.exists(address) && address < `LROC_REG_CNT_LOSS0 + n_col) begin
       cnt[address].range(n, r.lo, r.hi);
-      if (address == `LROC_REG_CNT_STALL || address == `LROC_REG_CNT_BUSY ||
-          address == `LROC_REG_CNT_CORRECT)
-        r.mask = 0;
+      if (address == `LROC_REG_CNT_STALL || address == `LROC_REG_CNT_CORRECT) r.mask = 0;
+      if (address == `LROC_REG_CNT_BUSY) busy_count_range(n, r.lo, r.hi);
     end else if (address == `LROC_REG_STATUS) begin
       // locked, no desync, stamps valid, BCRs checked after the first BCR
       r.lo   = orbit_written ? 16'h0009 : 16'h0019;
@@ -587,13 +615,16 @@ class lroc_model;
     trig.bcnt     = bunch(trig.t);
 
     // slot
-    if (slots[trig.tag] != null) begin
-      if (!slots[trig.tag].received && slots[trig.tag].state != `LROC_SLOT_FREE)
-        trig.lost = 1'b1;
-      else if (slots[trig.tag].received && slots[trig.tag].received_at >= n - 1)
-        lroc_report::model_undecided($sformatf("slot %0d frees near the release of a trigger",
-                                               trig.tag));
+    trig.lost = !slot_free_for_release(trig.tag, n);
+
+    // a newer trigger ends the window of an older one, a lost one as well
+    if (last_released != null && !last_released.is_complete && last_released.accepted &&
+        trig.t < last_released.t + last_released.window) begin
+      last_released.weff     = trig.t - last_released.t;
+      last_released.complete = last_released.t + LROC_TAGBUS_DELAY + last_released.weff;
     end
+    last_released = trig;
+
     if (trig.lost) begin
       lost_triggers++;
       lost_pending = 1'b1;
@@ -603,7 +634,10 @@ class lroc_model;
     end
     trig.accepted = 1'b1;
     trig.state    = `LROC_SLOT_PENDING;
+    trig.taken_at = n;
     slots[trig.tag] = trig;
+    slot_holder[trig.tag] = trig;
+    busy_slots.push_back(trig);
 
     // header flags
     if (bunch_error) trig.hflags[`LROC_HFLAG_BC_ERR] = 1'b1;
@@ -615,13 +649,6 @@ class lroc_model;
       trig.mreset = 1'b1;
     end
 
-    // a newer trigger ends the window of an older one
-    if (last_released != null && !last_released.is_complete && last_released.accepted &&
-        trig.t < last_released.t + last_released.window) begin
-      last_released.weff     = trig.t - last_released.t;
-      last_released.complete = last_released.t + LROC_TAGBUS_DELAY + last_released.weff;
-    end
-    last_released = trig;
     trig.complete = trig.t + LROC_TAGBUS_DELAY + trig.weff;
     pending.push_back(trig);
 
@@ -653,6 +680,7 @@ class lroc_model;
     trig.is_complete = 1'b1;
     trig.tagged_at   = n;
     trig.state       = trig.queued ? `LROC_SLOT_REQUESTED : `LROC_SLOT_TAGGED;
+    trig.no_timeout  = (regs[`LROC_REG_TIMEOUT] == 0);
     if (trig.dropped) return;
     start = trig.t - trig.latency;
     for (int h = start; h < start + trig.weff; h++) begin
@@ -678,9 +706,9 @@ class lroc_model;
   // ---------------------------------------------------------------------------
   // Drains (section 5.9), with a range where the start is not pinned
   // ---------------------------------------------------------------------------
-  // A drain reaches the regions in the later of the crossing after its last
-  // tag-bus word and the second crossing after the previous event's last end
-  // marker. A column with n entries grants them in its first n crossings and
+  // A drain reaches the regions in the latest of the crossing after its last
+  // tag-bus word, the crossing after its read request and the second crossing
+  // after the previous event's last end marker. A column with n entries grants them in its first n crossings and
   // writes its marker in the next one.
   function void start_drains(int n);
     while (request_queue.size() > 0 && request_queue[0].is_complete) begin
@@ -694,6 +722,7 @@ class lroc_model;
       per_col.delete();
       start = trig.complete;
       if (last_marker + LROC_MARKER_GAP > start) start = last_marker + LROC_MARKER_GAP;
+      if (trig.queued_at + 1 > start) start = trig.queued_at + 1;
       foreach (trig.hits[k]) begin
         lroc_rhit rh;
         rh = trig.hits[k];
@@ -704,6 +733,7 @@ class lroc_model;
         if (per_col[rh.ccol] > longest) longest = per_col[rh.ccol];
       end
       trig.drain_start = start;
+      trig.marker_at   = start + longest;
       last_marker      = start + longest;
     end
   endfunction
@@ -711,7 +741,7 @@ class lroc_model;
   // ---------------------------------------------------------------------------
   // Request mode, timeout and clear (sections 5.6 to 5.8)
   // ---------------------------------------------------------------------------
-  function void read_request(int n, int tag);
+  function void read_request(int n, int tag, int last = -1);
     lroc_trigger trig;
     trig = slots[tag];
     if (!request_mode() || trig == null || trig.queued || trig.dropped ||
@@ -719,32 +749,48 @@ class lroc_model;
       cnt[`LROC_REG_CNT_REQERR].add(n);
       return;
     end
-    trig.queued    = 1'b1;
-    trig.queued_at = n;
+    trig.queued       = 1'b1;
+    trig.queued_at    = n;
+    trig.request_last = last;
     if (trig.state == `LROC_SLOT_TAGGED) trig.state = `LROC_SLOT_REQUESTED;
     request_queue.push_back(trig);
     emit_queue.push_back(trig);
   endfunction
 
   function void timeouts(int n);
-    int limit;
+    int          limit;
+    int          first;
+    lroc_trigger due[$];
     limit = regs[`LROC_REG_TIMEOUT];
     if (limit == 0) return;
     foreach (slots[tag]) begin
       lroc_trigger trig;
       trig = slots[tag];
       if (trig == null || trig.queued || trig.dropped || trig.state != `LROC_SLOT_TAGGED) continue;
-      if (n - trig.tagged_at >= limit) begin
-        trig.dropped = 1'b1;
-        trig.state   = `LROC_SLOT_DROPPING;
-        cnt[`LROC_REG_CNT_TIMEOUT].add(n);
-        foreach (trig.hits[k]) begin
-          trig.hits[k].dropped = 1'b1;
-          trig.hits[k].free_lo = n;
-          trig.hits[k].free_hi = n + LROC_DROP_SLACK;
-        end
-        slots[tag] = null;
+      if (trig.no_timeout) continue;
+      if (n - trig.tagged_at >= limit) due.push_back(trig);
+    end
+    if (due.size() == 0) return;
+
+    // One drop per crossing, written in the crossing of the timeout at the
+    // earliest and evaluated in the next; the slot is Free in the one after.
+    // Drops of one crossing go in a free order, so each gets the whole span.
+    first        = (drop_written + 1 > n) ? drop_written + 1 : n;
+    drop_written = first + due.size() - 1;
+    foreach (due[k]) begin
+      lroc_trigger trig;
+      trig         = due[k];
+      trig.dropped = 1'b1;
+      trig.state   = `LROC_SLOT_DROPPING;
+      trig.free_lo = first + 2;
+      trig.free_hi = drop_written + 2;
+      cnt[`LROC_REG_CNT_TIMEOUT].add(n);
+      foreach (trig.hits[j]) begin
+        trig.hits[j].dropped = 1'b1;
+        trig.hits[j].free_lo = first;
+        trig.hits[j].free_hi = drop_written;
       end
+      slots[trig.tag] = null;
     end
   endfunction
 
@@ -757,6 +803,9 @@ class lroc_model;
           trig.state == `LROC_SLOT_REQUESTED) begin
         trig.dropped = 1'b1;
         trig.state   = `LROC_SLOT_FREE;
+        trig.cleared = 1'b1;
+        trig.free_lo = n;
+        trig.free_hi = n;
         foreach (trig.hits[k]) begin
           trig.hits[k].dropped = 1'b1;
           trig.hits[k].free_lo = n;
@@ -944,6 +993,7 @@ class lroc_model;
     per_reset_from = n;
     reset_registers();
     foreach (cnt[a]) cnt[a].clear(n);
+    busy_count_from = n;
     tag_counter   = 0;
     event_counter = 0;
     ecr_pending   = 1'b0;
@@ -957,6 +1007,12 @@ class lroc_model;
     // events not yet received are lost without a trailer
     foreach (emit_queue[k]) if (!emit_queue[k].received) emit_queue[k].may_vanish = 1'b1;
     foreach (slots[k]) slots[k] = null;
+    foreach (busy_slots[k]) begin
+      if (busy_slots[k].free_hi > n) busy_slots[k].free_hi = n;
+      if (busy_slots[k].free_lo > n) busy_slots[k].free_lo = n;
+    end
+    foreach (slot_holder[k]) slot_holder[k] = null;
+    drop_written = -1000;
     pending.delete();
     request_queue.delete();
     announced.delete();
@@ -1092,7 +1148,119 @@ class lroc_model;
     trig.received    = 1'b1;
     trig.received_at = n;
     trig.state       = `LROC_SLOT_FREE;
+    if (trig.trailer_at >= 0 && trig.free_hi == LROC_NEVER)
+      trig.free_hi = trig.trailer_at + LROC_TRAILER_SLACK;
     if (slots[trig.tag] == trig) slots[trig.tag] = null;
     if (trig.hits.size() > trig.hit_cap) cnt[`LROC_REG_CNT_TRUNC].add(trig.t, n);
+  endfunction
+  // ---------------------------------------------------------------------------
+  // Slot occupancy and busy_o (sections 5.4, 5.5)
+  // ---------------------------------------------------------------------------
+  // A slot that becomes Free in crossing m is known only as a range of m. An
+  // event read out frees its slot after its window, its request and its last
+  // end marker, and no later than the trailer's block leaving the lane.
+  function int slot_free_lo(lroc_trigger trig);
+    int from;
+    if (trig.free_lo != LROC_NEVER) return trig.free_lo;
+    if (!trig.queued || !trig.is_complete || trig.dropped) return LROC_NEVER;
+    from = (trig.queued_at > trig.tagged_at) ? trig.queued_at : trig.tagged_at;
+    if (trig.marker_at > from) from = trig.marker_at;
+    return from + 1;
+  endfunction
+
+  function int slot_free_hi(lroc_trigger trig);
+    return trig.free_hi;
+  endfunction
+
+  // A trigger released in n finds the slot Free when it became Free in n - 1
+  // or earlier. A slot freed by a clear in n is Free for a release in n,
+  // because the clear is executed first.
+  function bit slot_free_for_release(int tag, int n);
+    lroc_trigger holder;
+    holder = slot_holder[tag];
+    if (holder == null) return 1'b1;
+    if (holder.cleared) return 1'b1;
+    if (slot_free_hi(holder) < n) return 1'b1;
+    if (slot_free_lo(holder) >= n) return 1'b0;
+    lroc_report::model_undecided($sformatf("slot %0d frees near the release of a trigger in %0d",
+                                           tag, n));
+    return 1'b1;
+  endfunction
+
+  // Busy in crossing s + 1 from the slots at the end of s: must is certain,
+  // may is possible.
+  function void busy_bounds(int s, output bit must, output bit may);
+    bit [`LROC_TAGS-1:0] must_tag;
+    bit [`LROC_TAGS-1:0] may_tag;
+    int                  next;
+    int                  must_count;
+    int                  may_count;
+    must_tag = 0;
+    may_tag  = 0;
+    foreach (busy_slots[k]) begin
+      lroc_trigger trig;
+      trig = busy_slots[k];
+      if (trig.taken_at > s) continue;
+      if (s < slot_free_lo(trig)) must_tag[trig.tag] = 1'b1;
+      if (s < slot_free_hi(trig)) may_tag[trig.tag] = 1'b1;
+    end
+    must_count = $countones(must_tag);
+    may_count  = $countones(may_tag);
+    next       = busy_tag[s];
+    must = must_count >= `LROC_BUSY_SLOTS || must_tag[next] || must_tag[(next+1)%`LROC_TAGS];
+    may  = may_count >= `LROC_BUSY_SLOTS || may_tag[next] || may_tag[(next+1)%`LROC_TAGS];
+  endfunction
+
+  // busy_o of crossing n, with the tag counter at the end of n; checked
+  // LROC_BUSY_LAG crossings later, when the trailers around it have arrived
+  function void busy_sample(int n, bit busy);
+    busy_tag[n] = tag_counter;
+    busy_obs[n] = in_per_reset ? -1 : int'(busy);
+    if (busy) busy_high++;
+    if (n - LROC_BUSY_LAG > busy_checked) busy_check_to(n - LROC_BUSY_LAG);
+  endfunction
+
+  function void busy_check_to(int last);
+    for (int c = busy_checked + 1; c <= last; c++) begin
+      bit must;
+      bit may;
+      busy_checked = c;
+      if (!busy_obs.exists(c) || !busy_tag.exists(c - 1) || busy_obs[c] < 0 ||
+          busy_obs[c-1] < 0)
+        continue;
+      busy_bounds(c - 1, must, may);
+      busy_must[c] = must;
+      busy_may[c]  = may;
+      if (must != may) begin
+        busy_open++;
+        continue;
+      end
+      busy_exact++;
+      if (busy_obs[c] != int'(must))
+        lroc_report::error($sformatf("busy_o in crossing %0d is %0d, expected %0d", c, busy_obs[c],
+                                     must));
+    end
+    for (int k = 0; k < busy_slots.size(); k++) begin
+      if (busy_slots[k].free_hi < busy_checked - 1) begin
+        busy_slots.delete(k);
+        k--;
+      end
+    end
+  endfunction
+
+  // CNT_BUSY read in crossing n: the crossings certainly busy up to the
+  // counting delay, and those possibly busy up to n
+  function void busy_count_range(int n, output int lo, output int hi);
+    busy_check_to(n - 1);
+    lo = 0;
+    hi = 1;
+    for (int c = busy_count_from + 1; c < n; c++) begin
+      if (!busy_must.exists(c)) continue;
+      if (c <= n - LROC_COUNT_DELAY) lo += busy_must[c];
+      hi += busy_may[c];
+    end
+    if (busy_must.exists(busy_count_from)) hi += busy_may[busy_count_from];
+    if (lo > 16'hFFFF) lo = 16'hFFFF;
+    if (hi > 16'hFFFF) hi = 16'hFFFF;
   endfunction
 endclass
