@@ -336,6 +336,10 @@ regions evaluate the drop. The timeout is counted. ``TIMEOUT = 0`` disables it, 
 Tagged while it was 0 never times out. When a read request and the timeout meet on one slot in one
 crossing, the request wins.
 
+A ``TIMEOUT`` write that takes effect in crossing ``D`` applies to every Tagged slot from crossing
+``D + 1``, counted as ever from the crossing each slot became Tagged. A write of 0 also ends the timeout
+of every slot that is Tagged at the time, and those slots never time out.
+
 The drop is written in the crossing the slot enters Dropping and is evaluated by the regions in the
 next crossing, so a slot that enters Dropping in crossing ``f`` is Free in ``f + 2``. Drops are written
 one per crossing, and the order in which slots that time out in the same crossing are dropped is free.
@@ -689,8 +693,8 @@ Injection trigger and command trigger in one crossing    Section 5.11
 Lock lost in the middle of a trigger frame               The frame is bad and none of its triggers is released
 Register write to a setting in use                       Takes effect for events triggered after it, except
                                                          ``LATENCY`` (section 8.3), ``LANES`` (section 7.3)
-                                                         and ``TIMEOUT``, which applies at once to every
-                                                         Tagged slot
+                                                         and ``TIMEOUT``, which applies to every Tagged
+                                                         slot from the next crossing (section 5.7)
 Register access and stamp check on the column path       The register access goes first
 Seventh hit in a full region                             Lost and counted as a region loss
 Hit while the stamps are invalid or the column masked    Not stored and not counted

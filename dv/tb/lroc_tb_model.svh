@@ -173,6 +173,8 @@ class lroc_model;
   int                pix_rdata       = 0;
   bit                pix_rdata_known = 1'b1;
   int                lanes_changed   = -1;
+  int                timeout_written = -1;
+  int                timeout_before  = 4000;
 
   // counters of the periphery
   lroc_counter       cnt[int];
@@ -529,6 +531,13 @@ class lroc_model;
       colmask_prev = {regs[`LROC_REG_COLMASK_HI][15:0], regs[`LROC_REG_COLMASK_LO][15:0]};
       colmask_time = n;
     end
+    if (address == `LROC_REG_TIMEOUT) begin
+      timeout_written = n;
+      timeout_before  = regs[address];
+      // a write of zero also ends the timeout of every slot Tagged so far
+      if ((data & mask) == 0)
+        foreach (slots[tag]) if (slots[tag] != null) slots[tag].no_timeout = 1'b1;
+    end
     regs[address] = data & mask;
     case (address)
       `LROC_REG_LATENCY: latency_changed(n);
@@ -761,7 +770,8 @@ class lroc_model;
     int          limit;
     int          first;
     lroc_trigger due[$];
-    limit = regs[`LROC_REG_TIMEOUT];
+    // a TIMEOUT write applies from the crossing after it takes effect
+    limit = (n == timeout_written) ? timeout_before : regs[`LROC_REG_TIMEOUT];
     if (limit == 0) return;
     foreach (slots[tag]) begin
       lroc_trigger trig;
