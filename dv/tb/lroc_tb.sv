@@ -161,6 +161,49 @@ module lroc_tb;
   end
 
   // ---------------------------------------------------------------------------
+  // Injection strobes against the model, once per clk_per cycle
+  // ---------------------------------------------------------------------------
+  // Sampled at the falling clk_per edge, where inj_o is settled. The cycle
+  // index is ten per crossing plus the phase, and a pulse covers the pixels
+  // whose injection enable the model holds when it starts.
+  logic [PIXELS-1:0] inj_expect;
+  int                inj_end        = 0;
+  int                inj_bad_cycles = 0;
+  int                inj_pulses_seen = 0;
+
+  // verilator lint_off WIDTHCONCAT
+  initial inj_expect = '0;
+  // verilator lint_on WIDTHCONCAT
+
+  always @(negedge clk_per) begin
+    int cycle;
+    if (env != null && crossing >= 1 && !env.per_low) begin
+      cycle = `LROC_PHASES * crossing + (phase + `LROC_PHASES - 1) % `LROC_PHASES;
+      while (env.model.inj_pulses.size() > 0 && env.model.inj_pulses[0].first_cycle <= cycle) begin
+        lroc_inj_pulse pulse;
+        pulse = env.model.inj_pulses.pop_front();
+        if (pulse.first_cycle < cycle)
+          lroc_report::error($sformatf("injection pulse of cycle %0d passed unchecked", pulse.first_cycle));
+        if (pulse.cycles > 0) begin
+          for (int p = 0; p < PIXELS; p++) inj_expect[p] = env.model.inj_enabled(p);
+          inj_end = cycle + pulse.cycles;
+          inj_pulses_seen++;
+          lroc_report::debug($sformatf("injection pulse from crossing %0d phase %0d for %0d cycles",
+                                       cycle / `LROC_PHASES, cycle % `LROC_PHASES, pulse.cycles));
+        end
+      end
+      if (cycle < inj_end ? (inj_o !== inj_expect) : (inj_o !== '0)) begin
+        inj_bad_cycles++;
+        if (inj_bad_cycles <= 4)
+          lroc_report::error($sformatf("inj_o %s in phase %0d: %0d pixels high, expected %0d",
+                                       cycle < inj_end ? "differs from the pulse" : "high outside a pulse",
+                                       cycle % `LROC_PHASES, $countones(inj_o),
+                                       cycle < inj_end ? $countones(inj_expect) : 0));
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // Front-end response to injection strobes
   // ---------------------------------------------------------------------------
   logic [PIXELS-1:0] inj_prev;

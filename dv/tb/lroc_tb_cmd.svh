@@ -113,7 +113,12 @@ class lroc_controller;
   lroc_sent_frame open_write;
   lroc_sent_frame finished[$];
 
+  // automatic injection triggers the controller counts (section 5.11)
+  int               inj_expected[$];
+  lroc_sent_trigger inj_sent[$];
+
   function void reset_counts();
+    inj_expected.delete();
     tag          = 0;
     evcnt        = 0;
     bcr_crossing = -1;
@@ -270,6 +275,7 @@ class lroc_controller;
   // ---------------------------------------------------------------------------
   function bit [3:0] emit(int crossing, ref lroc_sent_frame sent[$]);
     bit [3:0] bits;
+    count_injections_before(crossing);
     for (int i = 0; i < 4; i++) begin
       int        b;
       int        slot;
@@ -288,6 +294,62 @@ class lroc_controller;
       if (position == 15 && plan.exists(slot)) plan.delete(slot);
     end
     return bits;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Automatic injection triggers
+  // ---------------------------------------------------------------------------
+  // The controller counts the automatic trigger for crossing t like one of its
+  // own, unless a command trigger of the same crossing takes its place.
+  function void expect_injection(int t);
+    inj_expected.push_back(t);
+    inj_expected.sort();
+  endfunction
+
+  function void count_injection(int t);
+    lroc_sent_trigger trig;
+    trig                = new;
+    trig.t              = t;
+    trig.tag_sent       = tag;
+    trig.tag_expected   = tag;
+    trig.evcnt          = int'(evcnt);
+    trig.frame_first    = -1;
+    trig.frame_last     = -1;
+    trig.index_in_frame = 0;
+    inj_sent.push_back(trig);
+    tag = (tag + 1) % 64;
+    evcnt++;
+  endfunction
+
+  // Injection triggers released before the crossing, or before the triggers
+  // of a frame starting in it.
+  function void count_injections_before(int crossing, bit [3:0] pattern = 0);
+    while (inj_expected.size() > 0 && inj_expected[0] < crossing + 4) begin
+      int t;
+      int earlier;
+      int later;
+      t = inj_expected[0];
+      if (t >= crossing) begin
+        if (pattern == 0) return;
+        earlier = 0;
+        later   = 0;
+        for (int k = 0; k < 4; k++) begin
+          if (!pattern[3-k]) continue;
+          if (crossing + k < t) earlier++;
+          if (crossing + k > t) later++;
+        end
+        if (pattern[3-(t-crossing)]) begin
+          void'(inj_expected.pop_front());
+          continue;
+        end
+        if (earlier > 0 && later > 0)
+          lroc_report::error($sformatf(
+              "test sends a trigger frame around the injection trigger of crossing %0d", t));
+        if (earlier > 0) return;
+      end
+      void'(inj_expected.pop_front());
+      count_injection(t);
+    end
   endfunction
 
   function bit [15:0] frame_of(lroc_slot item);
@@ -313,6 +375,7 @@ class lroc_controller;
         return;
       end
       if (busy_seen) after_rise += n;
+      count_injections_before(slot_first(slot), item.pattern);
       first_tag = (item.tag_force >= 0) ? item.tag_force : tag;
       if (item.tag_force >= 0) begin
         int d;

@@ -41,6 +41,17 @@ class lroc_env;
   int                trim_probes[$];
   bit                bcr_sent     = 1'b0;
 
+  // LANES changes (section 7.3): lanes switched on or off settle within a
+  // band of crossings after the write
+  int                lanes_band_until = -1;
+  bit        [  3:0] lanes_settling   = 0;
+
+  // receivers joining a lane mid-stream, checked against the lane's own
+  lroc_lane_rx       probes[$];
+  int                probe_checked[$];
+  bit        [ 65:0] lane_log[4][longint];
+  bit                keep_lane_log    = 1'b0;
+
   function new(int n_col, int unsigned seed);
     this.n_col = n_col;
     ctrl       = new;
@@ -211,6 +222,7 @@ class lroc_env;
           parser.blocks.delete();
           parser.pos = 0;
           merge.restart(1);
+          sb.restart_monitoring();
         end else begin
           rst_bx_n = 1'b0;
           bx_low   = 1'b1;
@@ -235,6 +247,11 @@ class lroc_env;
     // command bits
     cmd_bits = ctrl.emit(n, sent);
     foreach (sent[k]) model.frame_started(sent[k]);
+    while (ctrl.inj_sent.size() > 0) begin
+      lroc_sent_trigger counted;
+      counted = ctrl.inj_sent.pop_front();
+      model.inj_counted[counted.t] = counted;
+    end
     if (!per_low) begin
       int events_before;
       events_before = monitor.events.size();
@@ -243,10 +260,54 @@ class lroc_env;
       monitor.events.delete();
     end
 
-    // lanes: LANES written
-    if (model.lanes_changed == n) merge.restart(model.active_lanes());
-
     model.step(n);
+    if (model.lanes_changed == n) lanes_change(n);
+    sb.note_crossing(n);
+  endfunction
+
+  // A lane switched off or on gets a fresh receiver, and its words are not
+  // checked until the change has settled.
+  function void lanes_change(int n);
+    int now_active;
+    now_active = model.active_lanes();
+    for (int l = 1; l < `LROC_LANES; l++) begin
+      if ((l < merge.n_active) != (l < now_active)) begin
+        rx[l] = new(l);
+        lanes_settling[l] = 1'b1;
+      end
+    end
+    lanes_band_until = n + LROC_LANES_BAND;
+    merge.restart(now_active);
+  endfunction
+
+  // Starts a receiver on a lane in mid-stream, skip bits into the word.
+  function void probe_lane(int lane, int skip);
+    lroc_lane_rx probe;
+    probe = new(lane, 1'b1, skip);
+    probes.push_back(probe);
+    probe_checked.push_back(0);
+    keep_lane_log = 1'b1;
+  endfunction
+
+  function void check_probes(int l, bit [31:0] w, int n);
+    foreach (probes[k]) begin
+      if (probes[k].lane != l) continue;
+      probes[k].push_word(n, w);
+      while (probes[k].out.size() > 0) begin
+        lroc_block block;
+        block = probes[k].out.pop_front();
+        if (block.unsure) continue;
+        if (!lane_log[l].exists(block.position)) begin
+          lroc_report::error($sformatf("lane %0d mid-stream receiver found a block at bit %0d that the lane receiver did not",
+                                       l, block.position));
+        end else if (lane_log[l][block.position] != {block.header, block.payload}) begin
+          lroc_report::error($sformatf("lane %0d mid-stream receiver decodes %b %h at bit %0d, lane receiver %h",
+                                       l, block.header, block.payload, block.position,
+                                       lane_log[l][block.position]));
+        end
+        probe_checked[k]++;
+      end
+    end
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -255,7 +316,18 @@ class lroc_env;
   function void mid_crossing(int n, bit [127:0] lanes, bit busy, ref lroc_disc_change changes[$]);
     lroc_pulse edges[$];
     sensor.step(n, changes, edges);
-    while (sensor.inj_edges.size() > 0) edges.push_back(sensor.inj_edges.pop_front());
+
+    // an injection strobe after the middle of crossing n - 1 is a hit of n - 1
+    begin
+      lroc_pulse late[$];
+      while (sensor.inj_edges.size() > 0) begin
+        lroc_pulse pulse;
+        pulse = sensor.inj_edges.pop_front();
+        if (pulse.rise < n) late.push_back(pulse);
+        else edges.push_back(pulse);
+      end
+      if (late.size() > 0) model.hits(n - 1, late);
+    end
     model.hits(n, edges);
 
     // busy_o
@@ -272,12 +344,20 @@ class lroc_env;
         if (w != 0 && n > per_low_from) lroc_report::error($sformatf("lane %0d not zero in reset", l));
         continue;
       end
+      if (lanes_settling[l] && n > lanes_band_until) lanes_settling[l] = 1'b0;
       if (l >= model.active_lanes()) begin
-        if (w != 0) lroc_report::error($sformatf("inactive lane %0d sends %h", l, w));
+        if (w != 0 && !lanes_settling[l])
+          lroc_report::error($sformatf("inactive lane %0d sends %h", l, w));
         continue;
       end
       rx[l].push_word(n, w);
-      while (rx[l].out.size() > 0) merge.take(rx[l].out.pop_front());
+      while (rx[l].out.size() > 0) begin
+        lroc_block block;
+        block = rx[l].out.pop_front();
+        if (keep_lane_log) lane_log[l][block.position] = {block.header, block.payload};
+        merge.take(block);
+      end
+      if (probes.size() > 0) check_probes(l, w, n);
     end
     while (merge.merged.size() > 0) parser.take(merge.merged.pop_front());
     while (merge.services.size() > 0) sb.service(merge.services.pop_front());

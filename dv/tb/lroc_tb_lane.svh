@@ -11,6 +11,8 @@ class lroc_block;
   bit [63:0] payload;
   int        crossing;
   int        number;
+  longint    position;
+  bit        unsure   = 1'b0;
 
   function bit is_data();
     return header == `LROC_SYNC_DATA;
@@ -97,26 +99,41 @@ class lroc_lane_rx;
   int            lock_blocks    = 24;
   longint        last_scan      = -1000;
   int            block_count    = 0;
+  int            blocks_at_lock = 0;
   int            lock_count     = 0;
   int            lock_losses    = 0;
   bit            restart_allowed = 1'b0;
   lroc_block     out[$];
 
-  function new(int lane);
-    this.lane   = lane;
-    descrambler = new;
+  // A receiver joining mid-stream drops the first skip bits of its first word
+  // and cannot descramble its first block, which it marks unsure.
+  bit            mid_stream      = 1'b0;
+  int            skip            = 0;
+  longint        origin          = 0;
+
+  function new(int lane, bit mid_stream = 1'b0, int skip = 0);
+    this.lane       = lane;
+    this.mid_stream = mid_stream;
+    this.skip       = skip;
+    descrambler     = new;
   endfunction
 
   function int crossing_of(longint bit_index);
-    return start_crossing + int'(bit_index / 32);
+    return int'((origin + bit_index) / 32);
   endfunction
 
   function void push_word(int crossing, bit [31:0] w);
-    if (start_crossing < 0) start_crossing = crossing;
-    else if (crossing_of(total_bits) != crossing)
+    int first;
+    first = 31;
+    if (start_crossing < 0) begin
+      start_crossing = crossing;
+      origin         = 32 * longint'(crossing) + skip;
+      first          = 31 - skip;
+    end else if (crossing_of(total_bits) != crossing) begin
       lroc_report::error($sformatf("lane %0d receiver missed a word", lane));
-    for (int i = 31; i >= 0; i--) buffer.push_back(w[i]);
-    total_bits += 32;
+    end
+    for (int i = first; i >= 0; i--) buffer.push_back(w[i]);
+    total_bits += first + 1;
     if (!locked) search();
     if (locked) extract();
   endfunction
@@ -163,10 +180,12 @@ class lroc_lane_rx;
     base_bit += best_start;
     locked = 1'b1;
     lock_count++;
+    blocks_at_lock = block_count;
     descrambler = new;
-    lroc_report::debug($sformatf("lane %0d locked, first block at crossing %0d bit %0d", lane,
-                                 crossing_of(base_bit), base_bit % 32));
-    if (base_bit % 32 != 0)
+    lroc_report::debug($sformatf("lane %0d%s locked, first block at crossing %0d bit %0d", lane,
+                                 mid_stream ? " (mid-stream)" : "", crossing_of(base_bit),
+                                 (origin + base_bit) % 32));
+    if (!mid_stream && (origin + base_bit) % 32 != 0)
       lroc_report::error($sformatf(
           "lane %0d: first block after the zero words does not start a word (bit %0d)", lane,
           base_bit % 32));
@@ -189,6 +208,8 @@ class lroc_lane_rx;
       block.lane     = lane;
       block.header   = {buffer[0], buffer[1]};
       block.crossing = crossing_of(base_bit);
+      block.position = origin + base_bit;
+      block.unsure   = mid_stream && block_count == blocks_at_lock;
       block.number   = block_count++;
       for (int i = 0; i < 64; i++) line[63-i] = buffer[2+i];
       block.payload = descrambler.descramble(line);
@@ -224,6 +245,8 @@ class lroc_lane_merge;
   lroc_service_block services[$];
   int                idle_blocks = 0;
   int                data_blocks = 0;
+  int                idle_per_lane[4];
+  int                data_per_lane[4];
   int                service_history[$];
 
   function new();
@@ -242,11 +265,13 @@ class lroc_lane_merge;
         lroc_report::error($sformatf("data block on inactive lane %0d", block.lane));
       per_lane[block.lane].items.push_back(block);
       data_blocks++;
+      data_per_lane[block.lane]++;
       if (block.lane == 0) note_lane0(1'b0);
     end else begin
       case (block.block_type())
         `LROC_BT_IDLE: begin
           idle_blocks++;
+          idle_per_lane[block.lane]++;
           if (block.payload[55:0] != 0)
             lroc_report::error($sformatf("idle block on lane %0d carries %h", block.lane,
                                          block.payload));

@@ -16,6 +16,7 @@ localparam int LROC_MARKER_GAP    = 2;   // next drain two crossings after the l
 localparam int LROC_DROP_SLACK    = 4;   // a drop reaching the regions
 localparam int LROC_CFG_BAND      = 3;   // trim_o following a configuration write
 localparam int LROC_COUNT_DELAY   = 8;   // a counted event shows in a register read
+localparam int LROC_LANES_BAND    = 4;   // lanes follow a LANES write (section 7.3)
 
 // entry states seen by an allocation
 localparam int LROC_OCC_FREE      = 0;
@@ -142,6 +143,15 @@ class lroc_reg_expect;
 endclass
 
 // -----------------------------------------------------------------------------
+// Injection pulse as predicted, in clk_per cycles from crossing 0
+// -----------------------------------------------------------------------------
+class lroc_inj_pulse;
+  int first_cycle;
+  int cycles;
+  int command_at;
+endclass
+
+// -----------------------------------------------------------------------------
 // Model
 // -----------------------------------------------------------------------------
 class lroc_model;
@@ -208,6 +218,18 @@ class lroc_model;
   // scheduled effects
   lroc_frame_event   effects[int][$];
   int                lost_triggers   = 0;
+
+  // injection sequencer (sections 8.2 and 5.11)
+  int                inj_running_until = -1;
+  lroc_inj_pulse     inj_pulses[$];
+  lroc_trigger       inj_release_at[int];
+  lroc_trigger       inj_announced[int];
+  lroc_sent_trigger  inj_counted[int];
+  int                inj_ignored     = 0;
+  int                inj_lost        = 0;
+
+  // monitoring blocks (section 7.4)
+  int                mon_written     = -1000000;
 
   function new(int n_col);
     this.n_col = n_col;
@@ -438,10 +460,23 @@ class lroc_model;
       foreach (list[k]) execute(n, list[k]);
     end
 
-    // trigger release
+    // trigger release, a command trigger before an injection trigger
     if (release_at.exists(n)) begin
-      release_trigger(n, release_at[n]);
+      lroc_trigger command_trigger;
+      command_trigger = release_at[n];
       release_at.delete(n);
+      release_trigger(n, command_trigger);
+      if (inj_release_at.exists(n)) begin
+        injection_lost(n, inj_release_at[n], command_trigger);
+        inj_release_at.delete(n);
+      end
+    end else if (inj_release_at.exists(n)) begin
+      lroc_trigger inj_trigger;
+      inj_trigger = inj_release_at[n];
+      inj_release_at.delete(n);
+      inj_trigger.frame_tag = tag_counter;
+      if (inj_counted.exists(inj_trigger.t)) inj_trigger.sent = inj_counted[inj_trigger.t];
+      release_trigger(n, inj_trigger);
     end
 
     complete_due(n);
@@ -483,7 +518,7 @@ class lroc_model;
       end
       "read_request": read_request(n, ev.frame[7:2]);
       "clear":        clear(n);
-      "injection":    ;
+      "injection":    injection(n);
       default:        ;
     endcase
   endfunction
@@ -502,6 +537,7 @@ class lroc_model;
     end
     regs[address] = data & mask;
     case (address)
+      `LROC_REG_MON_INTERVAL: mon_written = n;
       `LROC_REG_LATENCY: latency_changed(n);
       `LROC_REG_ORBIT:   orbit_written = 1'b1;
       `LROC_REG_LANES:   lanes_changed = n;
@@ -529,15 +565,10 @@ class lroc_model;
       r.hi = pix_rdata;
       if (!pix_rdata_known) r.mask = 16'hFE00;
     end else if (cnt.exists(address) && address < `LROC_REG_CNT_LOSS0 + n_col) begin
-      cnt[address].range(n, r.lo, r.hi);
-      if (address == `LROC_REG_CNT_STALL || address == `LROC_REG_CNT_BUSY ||
-          address == `LROC_REG_CNT_CORRECT)
-        r.mask = 0;
+      counter_expect(address, n, r.lo, r.hi, r.mask);
     end else if (address == `LROC_REG_STATUS) begin
-      // locked, no desync, stamps valid, BCRs checked after the first BCR
-      r.lo   = orbit_written ? 16'h0009 : 16'h0019;
-      r.hi   = r.lo;
-      r.mask = 16'h001D;
+      status_expect(r.lo, r.mask);
+      r.hi = r.lo;
     end else if (address == `LROC_REG_EVCNT_LO) begin
       r.lo = int'(event_counter & 16'hFFFF);
       r.hi = r.lo;
@@ -606,6 +637,7 @@ class lroc_model;
     slots[trig.tag] = trig;
 
     // header flags
+    if (trig.injection) trig.hflags[`LROC_HFLAG_INJ] = 1'b1;
     if (bunch_error) trig.hflags[`LROC_HFLAG_BC_ERR] = 1'b1;
     if (lost_pending) trig.hflags[`LROC_HFLAG_LOST] = 1'b1;
     bunch_error  = 1'b0;
@@ -631,6 +663,87 @@ class lroc_model;
       request_queue.push_back(trig);
     end
     emit_note(trig);
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Injection sequence (sections 8.2 and 5.11)
+  // ---------------------------------------------------------------------------
+  // The settings are taken in D. The sequence runs until the pulse has ended
+  // and its automatic trigger, if any, has been released.
+  function void injection(int n);
+    lroc_inj_pulse pulse;
+    int            coarse;
+    int            fine;
+    int            start;
+    if (n <= inj_running_until) begin
+      inj_ignored++;
+      return;
+    end
+    coarse            = regs[`LROC_REG_INJ_DELAY] & 9'h1FF;
+    fine              = (regs[`LROC_REG_INJ_DELAY] >> 12) & 4'hF;
+    if (fine > 9) fine = 9;
+    start             = n + 1 + coarse;
+    pulse             = new;
+    pulse.first_cycle = `LROC_PHASES * start + fine;
+    pulse.cycles      = regs[`LROC_REG_INJ_WIDTH] & 8'hFF;
+    pulse.command_at  = n;
+    inj_pulses.push_back(pulse);
+    inj_running_until = (pulse.first_cycle + pulse.cycles) / `LROC_PHASES;
+    if (regs[`LROC_REG_INJ_CTRL][0]) begin
+      lroc_trigger trig;
+      trig             = new;
+      trig.id          = next_id++;
+      trig.t           = start + latency();
+      trig.injection   = 1'b1;
+      trig.frame_first = trig.t;
+      trig.frame_last  = trig.t;
+      inj_release_at[trig.t+LROC_RELEASE_DELAY] = trig;
+      inj_announced[trig.t]                     = trig;
+      if (trig.t + LROC_RELEASE_DELAY > inj_running_until)
+        inj_running_until = trig.t + LROC_RELEASE_DELAY;
+    end
+  endfunction
+
+  // An injection trigger that meets a command trigger takes no tag and no
+  // event count, and the command trigger of that crossing carries the flag.
+  function void injection_lost(int n, lroc_trigger trig, lroc_trigger command_trigger);
+    trig.released = 1'b1;
+    trig.lost     = 1'b1;
+    lost_triggers++;
+    inj_lost++;
+    cnt[`LROC_REG_CNT_LOST].add(n);
+    if (command_trigger.accepted) command_trigger.hflags[`LROC_HFLAG_LOST] = 1'b1;
+    else lost_pending = 1'b1;
+  endfunction
+
+  function bit inj_enabled(int pixel);
+    return (pixel_cfg(pixel) >> `LROC_PIXCFG_INJ) & 1;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Status and the monitoring sequence (sections 7.4 and 9.2)
+  // ---------------------------------------------------------------------------
+  // locked, no desync, stamps valid, BCRs checked after the first BCR
+  function void status_expect(output int value, output int mask);
+    value = orbit_written ? 16'h0009 : 16'h0019;
+    mask  = 16'h001D;
+  endfunction
+
+  function int monitor_next(int address);
+    if (address == `LROC_REG_CNT_TRUNC) return `LROC_REG_CNT_LOSS0;
+    if (address == `LROC_REG_CNT_LOSS0 + n_col - 1) return `LROC_REG_CNT_FRAMES;
+    return address + 1;
+  endfunction
+
+  // counter value a read in crossing n may return, and the bits that are known
+  function void counter_expect(int address, int n, output int lo, output int hi, output int mask);
+    lo   = 0;
+    hi   = 0;
+    mask = 16'hFFFF;
+    if (cnt.exists(address)) cnt[address].range(n, lo, hi);
+    if (address == `LROC_REG_CNT_STALL || address == `LROC_REG_CNT_BUSY ||
+        address == `LROC_REG_CNT_CORRECT)
+      mask = 0;
   endfunction
 
   // Section 3.2: the window starts before the reload or the latency write.
@@ -804,6 +917,16 @@ class lroc_model;
       end
       region = lroc_geom::region(pulse.pixel);
       index  = lroc_geom::pix_in_region(pulse.pixel);
+      if (!by_region.exists(region) && by_crossing.exists(n)) begin
+        foreach (by_crossing[n].items[j])
+          if (by_crossing[n].items[j].region == region) begin
+            by_crossing[n].items[j].map[index]   = 1'b1;
+            by_crossing[n].items[j].pulse[index] = pulse;
+            index = -1;
+            break;
+          end
+        if (index < 0) continue;
+      end
       if (!by_region.exists(region)) begin
         lroc_rhit rh;
         rh         = new;
@@ -886,8 +1009,9 @@ class lroc_model;
     for (int t = rh.h + rh.latency - 3; t <= rh.h + rh.latency; t++) begin
       lroc_trigger trig;
       int          width;
-      if (!announced.exists(t)) continue;
-      trig = announced[t];
+      if (announced.exists(t)) trig = announced[t];
+      else if (inj_announced.exists(t)) trig = inj_announced[t];
+      else continue;
       if (trig.lost || trig.dropped) continue;
       width = trig.released ? trig.weff : window();
       if (!trig.released) begin
@@ -962,6 +1086,10 @@ class lroc_model;
     announced.delete();
     release_at.delete();
     effects.delete();
+    inj_running_until = -1;
+    inj_pulses.delete();
+    inj_release_at.delete();
+    inj_announced.delete();
     drop_all_entries(n);
   endfunction
 

@@ -20,6 +20,22 @@ class lroc_scoreboard;
   int        first_target    = 16;
   int        trailer_target  = 80;
 
+  // register blocks (section 7.4)
+  int        reg_latency_max = -1;
+  int        reg_bound       = 40;
+  int        reads_dropped   = 0;
+
+  // monitoring blocks (section 7.4), with the status and bunch count the
+  // model gives for each recent crossing
+  int        mon_age_bound   = 40;
+  int        mon_next        = `LROC_REG_CNT_FRAMES;
+  int        mon_blocks      = 0;
+  int        mon_crossings[$];
+  int        mon_addresses[$];
+  int        mon_age_max     = -1;
+  int        recent_bunch[int];
+  int        recent_status[int];
+
   function new(lroc_model model);
     this.model = model;
   endfunction
@@ -158,10 +174,17 @@ class lroc_scoreboard;
   // ---------------------------------------------------------------------------
   function void service(lroc_service_block block);
     lroc_reg_expect r;
+    int             latency;
     if (block.block_type == `LROC_BT_MONITOR) begin
-      if (model.regs[`LROC_REG_MON_INTERVAL] == 0)
-        lroc_report::error("monitoring block while MON_INTERVAL is 0");
+      monitor_block(block);
       return;
+    end
+
+    // a read that may have found the queue full is skipped when unanswered
+    while (next_read < model.reg_reads.size() && model.reg_reads[next_read].may_drop &&
+           model.reg_reads[next_read].address != block.address) begin
+      next_read++;
+      reads_dropped++;
     end
     if (next_read >= model.reg_reads.size()) begin
       lroc_report::error($sformatf("unexpected register block, address %h data %h", block.address,
@@ -170,6 +193,11 @@ class lroc_scoreboard;
     end
     r = model.reg_reads[next_read++];
     reads_checked++;
+    latency = block.crossing - r.crossing;
+    if (latency > reg_latency_max) reg_latency_max = latency;
+    if (!r.may_drop && reg_bound > 0 && latency > reg_bound && spaced_reads(next_read - 1))
+      lroc_report::error($sformatf("register block of the read of %h in crossing %0d left %0d crossings later, bound %0d",
+                                   r.address, r.crossing, latency, reg_bound));
     if (block.address != r.address) begin
       lroc_report::error($sformatf("register block for address %h, expected %h", block.address,
                                    r.address));
@@ -182,10 +210,82 @@ class lroc_scoreboard;
       lroc_report::debug($sformatf("register %h = %h", r.address, block.data));
   endfunction
 
+  // The bound holds for reads at least 17 crossings apart, so the read and
+  // the four before it must be spaced that way.
+  function bit spaced_reads(int k);
+    for (int j = k - 4; j < k; j++)
+      if (j >= 0 && model.reg_reads[j+1].crossing - model.reg_reads[j].crossing < 17) return 1'b0;
+    return 1'b1;
+  endfunction
+
   function bit all_received();
     for (int k = next_event; k < model.emit_queue.size(); k++)
       if (!model.emit_queue[k].may_vanish) return 1'b0;
-    return next_read >= model.reg_reads.size() && model.pending.size() == 0;
+    for (int k = next_read; k < model.reg_reads.size(); k++)
+      if (!model.reg_reads[k].may_drop || model.reg_reads[k].crossing + 4 * reg_bound >
+          lroc_report::crossing)
+        return 1'b0;
+    return model.pending.size() == 0;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Monitoring blocks
+  // ---------------------------------------------------------------------------
+  function void note_crossing(int n);
+    int mask;
+    recent_bunch[n] = model.bunch(n);
+    model.status_expect(recent_status[n], mask);
+    if (recent_bunch.exists(n - 2 * mon_age_bound)) begin
+      recent_bunch.delete(n - 2 * mon_age_bound);
+      recent_status.delete(n - 2 * mon_age_bound);
+    end
+  endfunction
+
+  function void restart_monitoring();
+    mon_next = `LROC_REG_CNT_FRAMES;
+  endfunction
+
+  // The fields come from one crossing, found by its bunch count, no more than
+  // mon_age_bound crossings before the block left.
+  function void monitor_block(lroc_service_block block);
+    int sample;
+    int lo;
+    int hi;
+    int mask;
+    int status_mask;
+    int status;
+    mon_blocks++;
+    mon_crossings.push_back(block.crossing);
+    mon_addresses.push_back(block.address);
+    if (model.regs[`LROC_REG_MON_INTERVAL] == 0 && block.crossing > model.mon_written + mon_age_bound)
+      lroc_report::error("monitoring block while MON_INTERVAL is 0");
+    if (block.address != mon_next)
+      lroc_report::error($sformatf("monitoring block for counter %h, expected %h", block.address,
+                                   mon_next));
+    mon_next = model.monitor_next(block.address);
+    sample   = -1;
+    for (int c = block.crossing; c >= block.crossing - mon_age_bound; c--)
+      if (recent_bunch.exists(c) && recent_bunch[c] == block.bunch) begin
+        sample = c;
+        break;
+      end
+    if (sample < 0) begin
+      lroc_report::error($sformatf(
+          "monitoring block at crossing %0d: bunch count %0d of no crossing in the last %0d",
+          block.crossing, block.bunch, mon_age_bound));
+      return;
+    end
+    if (block.crossing - sample > mon_age_max) mon_age_max = block.crossing - sample;
+    model.status_expect(status, status_mask);
+    if ((block.status & status_mask) != (recent_status[sample] & status_mask))
+      lroc_report::error($sformatf("monitoring block status %h, expected %h mask %h",
+                                   block.status, recent_status[sample], status_mask));
+    model.counter_expect(block.address, sample, lo, hi, mask);
+    if ((block.data & mask) < (lo & mask) || (block.data & mask) > (hi & mask))
+      lroc_report::error($sformatf("monitoring block of counter %h sampled in crossing %0d: %0d, expected %0d..%0d",
+                                   block.address, sample, block.data, lo, hi));
+    lroc_report::debug($sformatf("monitoring block counter %h = %0d, sampled %0d crossings earlier",
+                                 block.address, block.data, block.crossing - sample));
   endfunction
 
   function void final_check();
@@ -197,7 +297,8 @@ class lroc_scoreboard;
                                      trig.tag));
     end
     for (int k = next_read; k < model.reg_reads.size(); k++)
-      lroc_report::error($sformatf("register read of %h in crossing %0d never answered",
-                                   model.reg_reads[k].address, model.reg_reads[k].crossing));
+      if (!model.reg_reads[k].may_drop)
+        lroc_report::error($sformatf("register read of %h in crossing %0d never answered",
+                                     model.reg_reads[k].address, model.reg_reads[k].crossing));
   endfunction
 endclass
