@@ -373,6 +373,8 @@ An automatic injection trigger (section 8.2) is released like a command trigger 
 and event count without a tag check. Its header carries the injection flag. The controller must count
 it. When it meets a command trigger in one release crossing, the command trigger is released and the
 injection trigger is lost, counted as a lost trigger and flagged, and takes no tag.
+A lost injection trigger takes no event count either, so the controller does not count it. The
+lost-trigger flag is set in the header of the command trigger released in that crossing.
 
 6 Event format
 ==============
@@ -521,6 +523,9 @@ the active lanes, block ``k`` to lane ``k mod n``, counted from reset or from th
 Inactive lanes send zero words. A lane that is
 switched on again starts like a lane after reset, with its scrambler state all ones. ``LANES`` should be written only while no event is in the trigger
 table.
+A write taking effect in crossing ``D`` reaches the lanes by crossing ``D + 4``. A lane switched off
+sends zero words from then on, and a lane switched on sends the first sync-header bit of its first
+block as bit 31 of a lane word. Lanes that stay active continue their block streams and scramblers.
 
 7.4 Service blocks
 ------------------
@@ -529,9 +534,13 @@ Register and monitoring blocks are sent on lane 0 only. Lane 0 sends a service b
 its seven previous blocks was a service block, so they take at most one eighth of the lane. A waiting
 service block goes before waiting data blocks when the share allows it. Register blocks wait in a
 queue of four, and a register read that finds the queue full is not answered. A controller that leaves
-at least 17 crossings between register reads never fills it. Monitoring blocks are sent every
-``MON_INTERVAL`` crossings, when no register block waits, and step through the counters 0x20 to 0x2B
-and then ``CNT_LOSS[0]`` to ``CNT_LOSS[N_COL-1]``.
+at least 17 crossings between register reads never fills it, and the register block of each of its
+reads leaves lane 0 within 40 crossings of the crossing in which the read takes effect. Monitoring
+blocks are sent every ``MON_INTERVAL`` crossings, when no register block waits, and step through the
+counters 0x20 to 0x2B and then ``CNT_LOSS[0]`` to ``CNT_LOSS[N_COL-1]``, starting at 0x20 after a
+periphery reset. A monitoring block that cannot leave when it falls due waits, and at most one waits.
+Its status, bunch count and counter value are taken in one crossing, at most 40 crossings before the
+block leaves, so the bunch count dates the counter value.
 
 8 Matrix services
 =================
@@ -555,6 +564,8 @@ An injection command taking effect in crossing ``D`` starts the injection pulse 
 ``clk_per`` cycles. ``inj_o`` of every pixel with its injection enable set carries the pulse. With
 ``INJ_CTRL[0]`` set, an automatic trigger for crossing ``P + L`` follows (section 5.11). The settings are
 taken when the command takes effect, and an injection command during a running sequence is ignored.
+A sequence runs from crossing ``D`` until its pulse has ended and, with ``INJ_CTRL[0]`` set, its
+automatic trigger has been released in crossing ``P + L + 5``.
 ``INJ_WIDTH = 0`` gives no pulse but still releases the automatic trigger, and a fine phase above 9 acts
 as 9.
 
@@ -645,6 +656,7 @@ Address Name             Access Reset    Fields
 0x40+c  CNT_LOSS[c]      RO     0        Region losses in core column ``c``
 ======= ================ ====== ======== ===========================================================
 
+``CNT_CLEAR`` reads as zero, and so does ``CNT_LOSS[c]`` for ``c`` of ``N_COL`` or more.
 Pixel configuration resets to mask 0, injection enable 0 and trim 16 on a matrix reset. A region
 stamp read returns the stamp in bits 8:0, and a pixel read returns the configuration in bits 6:0.
 
