@@ -45,10 +45,12 @@ class lroc_env;
   // band of crossings after the write
   int                lanes_band_until = -1;
   bit        [  3:0] lanes_settling   = 0;
+  int                lane_locks[4];
 
   // receivers joining a lane mid-stream, checked against the lane's own
   lroc_lane_rx       probes[$];
   int                probe_checked[$];
+  bit                probe_running[$];
   bit        [ 65:0] lane_log[4][longint];
   bit                keep_lane_log    = 1'b0;
 
@@ -272,8 +274,10 @@ class lroc_env;
     now_active = model.active_lanes();
     for (int l = 1; l < `LROC_LANES; l++) begin
       if ((l < merge.n_active) != (l < now_active)) begin
+        lane_locks[l] += rx[l].lock_count;
         rx[l] = new(l);
         lanes_settling[l] = 1'b1;
+        foreach (probes[k]) if (probes[k].lane == l) probe_running[k] = 1'b0;
       end
     end
     lanes_band_until = n + LROC_LANES_BAND;
@@ -286,12 +290,13 @@ class lroc_env;
     probe = new(lane, 1'b1, skip);
     probes.push_back(probe);
     probe_checked.push_back(0);
+    probe_running.push_back(1'b1);
     keep_lane_log = 1'b1;
   endfunction
 
   function void check_probes(int l, bit [31:0] w, int n);
     foreach (probes[k]) begin
-      if (probes[k].lane != l) continue;
+      if (probes[k].lane != l || !probe_running[k]) continue;
       probes[k].push_word(n, w);
       while (probes[k].out.size() > 0) begin
         lroc_block block;

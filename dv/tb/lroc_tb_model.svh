@@ -212,8 +212,9 @@ class lroc_model;
   int                hits_lost       = 0;
   int                hits_masked     = 0;
 
-  // register reads
+  // register reads, and the crossings of reads that may find the queue full
   lroc_reg_expect    reg_reads[$];
+  bit                read_may_drop[int];
 
   // scheduled effects
   lroc_frame_event   effects[int][$];
@@ -226,6 +227,8 @@ class lroc_model;
   lroc_trigger       inj_announced[int];
   lroc_sent_trigger  inj_counted[int];
   int                inj_ignored     = 0;
+  int                inj_started     = 0;
+  int                inj_triggers    = 0;
   int                inj_lost        = 0;
 
   // monitoring blocks (section 7.4)
@@ -475,6 +478,7 @@ class lroc_model;
       inj_trigger = inj_release_at[n];
       inj_release_at.delete(n);
       inj_trigger.frame_tag = tag_counter;
+      inj_triggers++;
       if (inj_counted.exists(inj_trigger.t)) inj_trigger.sent = inj_counted[inj_trigger.t];
       release_trigger(n, inj_trigger);
     end
@@ -551,6 +555,7 @@ class lroc_model;
     r          = new;
     r.address  = address;
     r.crossing = n;
+    r.may_drop = read_may_drop.exists(n);
     r.mask     = 16'hFFFF;
     r.lo       = 0;
     r.hi       = 0;
@@ -679,6 +684,7 @@ class lroc_model;
       inj_ignored++;
       return;
     end
+    inj_started++;
     coarse            = regs[`LROC_REG_INJ_DELAY] & 9'h1FF;
     fine              = (regs[`LROC_REG_INJ_DELAY] >> 12) & 4'hF;
     if (fine > 9) fine = 9;

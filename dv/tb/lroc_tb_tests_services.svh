@@ -3,11 +3,940 @@
 // =============================================================================
 
 // -----------------------------------------------------------------------------
+// Staged test base
+// -----------------------------------------------------------------------------
+// Stage 0 runs when the decoder is locked. Every later stage starts in the
+// crossing after the previous one has been received in full.
+virtual class lroc_services_test extends lroc_test;
+  int      stage  = 0;
+  int      stages = 1;
+  lroc_rng rng;
+
+  function new(string name);
+    super.new(name);
+  endfunction
+
+  pure virtual function void run_stage(int index, int from);
+
+  int      planned_until = 0;
+
+  virtual function void build();
+    rng = new(env.sensor.rng.next());
+    run_stage(0, env.command_ready(env.first_e));
+    stage         = 1;
+    planned_until = env.last_action;
+  endfunction
+
+  // The crossing noted ahead keeps the end sequence of the base test waiting
+  // while stages remain.
+  virtual function void on_crossing(int n);
+    if (stage >= stages) return;
+    if (n > planned_until && env.quiet()) begin
+      run_stage(stage++, n + 1);
+      planned_until = env.last_action;
+    end
+    if (stage < stages) env.note(n + 1);
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Helpers
+  // ---------------------------------------------------------------------------
+  // Register read that keeps reads 17 or more crossings apart. Returns the
+  // crossing from which the next read may be planned.
+  function int spaced_read(int address, int from);
+    return env.read(address, from) + 12;
+  endfunction
+
+  // Four-pixel clusters in distinct regions, all in crossing h.
+  function void region_event(int h, int regions, int width = 4);
+    bit used[int];
+    for (int k = 0; k < regions; k++) begin
+      int region;
+      int cc;
+      int rr;
+      int rc;
+      do region = rng.below(n_col() * `LROC_REGIONS); while (used.exists(region));
+      used[region] = 1'b1;
+      cc = region / `LROC_REGIONS;
+      rr = (region / `LROC_RCOLS) % `LROC_RROWS;
+      rc = region % `LROC_RCOLS;
+      env.sensor.cluster(8 * cc + 2 * rc, 2 * rr, h, width, 4);
+    end
+    env.note(h + width);
+  endfunction
+
+  function int pixel_address(int col, int row);
+    int pixel;
+    pixel = lroc_geom::pixel(col, row);
+    return (lroc_geom::ccol(pixel) << 11) | (lroc_geom::rrow(pixel) << 4) |
+        (lroc_geom::rcol(pixel) << 2) | lroc_geom::pix_in_region(pixel);
+  endfunction
+
+  // Read back through the columns (PIX_CMD 4). Returns the next free crossing.
+  function int pixel_read(int col, int row, int from);
+    int d;
+    void'(env.write(`LROC_REG_PIX_ADDR, pixel_address(col, row), from));
+    d = env.write(`LROC_REG_PIX_CMD, `LROC_CFG_RD_PIXEL, from);
+    return spaced_read(`LROC_REG_PIX_RDATA, d + 3);
+  endfunction
+
+  // Trigger unless its frame slot already holds another command.
+  function void free_trigger(int t);
+    int slot;
+    slot = (t - env.ctrl.bit_offset / 4) / 4;
+    if (env.ctrl.slot_first(slot) > t) slot--;
+    if (env.ctrl.plan.exists(slot) &&
+        (env.ctrl.plan[slot].code != `LROC_CODE_TRIGGER || env.ctrl.plan[slot].raw))
+      return;
+    env.trigger(t);
+  endfunction
+
+  function void expect_true(bit condition, string what);
+    if (!condition) lroc_report::error({name, ": ", what});
+  endfunction
+endclass
+
+// -----------------------------------------------------------------------------
+// One to four lanes, LANES changes, idle fill and mid-stream receivers
+// -----------------------------------------------------------------------------
+class lroc_test_lanes extends lroc_services_test;
+  int lane_plan[$];
+  int events = 4;
+
+  function new(string name = "svc_lanes");
+    super.new(name);
+    budget   = 12000;
+    latency  = 30;
+    lane_plan = '{0, 1, 3, 2, 3, 0};
+  endfunction
+
+  virtual function void build();
+    void'($value$plusargs("EVENTS=%d", events));
+    stages = lane_plan.size() + 2;
+    super.build();
+  endfunction
+
+  virtual function void run_stage(int index, int from);
+    int h;
+    if (index == 0) begin
+      h = env.setup(latency);
+      env.sb.check_targets = 1'b0;
+      traffic(h + 10, events);
+      return;
+    end
+    if (index <= lane_plan.size() - 1) begin
+      int d;
+      int lanes;
+      lanes = lane_plan[index];
+      d     = env.write(`LROC_REG_LANES, lanes, from);
+      from  = spaced_read(`LROC_REG_LANES, d + 2);
+      if (lanes == 3 && index == 2)
+        for (int l = 0; l < `LROC_LANES; l++) probe_at(l, d + 10 + 7 * l, (5 + 12 * l) % 32);
+      traffic(from + 10, events);
+      return;
+    end
+    if (index == lane_plan.size()) begin
+      // idle fill after the last change, then the checks
+      env.note(from + 80);
+      return;
+    end
+    final_checks();
+  endfunction
+
+  // Events of 6 to 40 regions, enough blocks to go round every lane.
+  function void traffic(int h, int count);
+    for (int k = 0; k < count; k++) begin
+      int at;
+      at = h + 40 * k;
+      region_event(at, rng.range(6, 40), rng.range(2, 6));
+      env.trigger(at + latency);
+    end
+  endfunction
+
+  int probe_start[$];
+  int probe_lane_of[$];
+  int probe_skip[$];
+
+  function void probe_at(int lane, int crossing, int skip);
+    probe_start.push_back(crossing);
+    probe_lane_of.push_back(lane);
+    probe_skip.push_back(skip);
+  endfunction
+
+  virtual function void on_crossing(int n);
+    foreach (probe_start[k])
+      if (probe_start[k] == n) env.probe_lane(probe_lane_of[k], probe_skip[k]);
+    super.on_crossing(n);
+  endfunction
+
+  // Times a lane starts from reset: once after the reset for lane 0, and
+  // once for every LANES write that switches it on.
+  function int switched_on(int lane);
+    int count;
+    count = (lane == 0) ? 1 : 0;
+    for (int k = 1; k < lane_plan.size(); k++)
+      if (lane <= lane_plan[k] && lane > lane_plan[k-1]) count++;
+    return count;
+  endfunction
+
+  function void final_checks();
+    for (int l = 0; l < `LROC_LANES; l++) begin
+      expect_true(env.merge.data_per_lane[l] > 0, $sformatf("lane %0d sent no data block", l));
+      expect_true(env.merge.idle_per_lane[l] > 0, $sformatf("lane %0d sent no idle block", l));
+      expect_true(env.lane_locks[l] + env.rx[l].lock_count == switched_on(l),
+                  $sformatf("lane %0d locked %0d times, switched on %0d times", l,
+                            env.lane_locks[l] + env.rx[l].lock_count, switched_on(l)));
+      lroc_report::info($sformatf("lane %0d: %0d data blocks, %0d idle blocks, locked %0d times",
+                                  l, env.merge.data_per_lane[l], env.merge.idle_per_lane[l],
+                                  env.lane_locks[l] + env.rx[l].lock_count));
+    end
+    expect_true(env.probes.size() == `LROC_LANES, "mid-stream receivers not started");
+    foreach (env.probes[k]) begin
+      expect_true(env.probes[k].lock_count == 1,
+                  $sformatf("mid-stream receiver of lane %0d locked %0d times", env.probes[k].lane,
+                            env.probes[k].lock_count));
+      expect_true(env.probe_checked[k] >= 50,
+                  $sformatf("mid-stream receiver of lane %0d checked only %0d blocks",
+                            env.probes[k].lane, env.probe_checked[k]));
+      lroc_report::info($sformatf("mid-stream receiver of lane %0d: %0d blocks agree",
+                                  env.probes[k].lane, env.probe_checked[k]));
+    end
+  endfunction
+endclass
+
+// -----------------------------------------------------------------------------
+// Four lanes only, short, for the full matrix
+// -----------------------------------------------------------------------------
+class lroc_test_lanes4 extends lroc_test_lanes;
+  function new();
+    super.new("svc_lanes4");
+    lane_plan = '{0, 3};
+    events    = 3;
+  endfunction
+
+  virtual function void run_stage(int index, int from);
+    if (index == 1) begin
+      int d;
+      d    = env.write(`LROC_REG_LANES, 3, from);
+      from = spaced_read(`LROC_REG_LANES, d + 2);
+      for (int l = 0; l < `LROC_LANES; l++) probe_at(l, d + 8 + 5 * l, 3 + 9 * l);
+      traffic(from + 10, 6);
+      return;
+    end
+    super.run_stage(index, from);
+  endfunction
+endclass
+
+// -----------------------------------------------------------------------------
+// Service blocks under a saturated lane 0
+// -----------------------------------------------------------------------------
+class lroc_test_service_share extends lroc_services_test;
+  int saturated_from;
+  int saturated_to;
+  int idle_at_from;
+  int blocks_at_from;
+  int mon_at_from;
+  int reads_at_from;
+
+  function new();
+    super.new("svc_share");
+    budget  = 12000;
+    latency = 40;
+    stages  = 3;
+  endfunction
+
+  virtual function void run_stage(int index, int from);
+    case (index)
+      0: begin
+        int h;
+        int read_from;
+        h = env.setup(latency);
+        env.sb.check_targets = 1'b0;
+        void'(env.write(`LROC_REG_MON_INTERVAL, 24, h));
+
+        // eight events of 180 four-pixel regions, one every 60 crossings,
+        // keep lane 0 busy for over a thousand crossings
+        h += 30;
+        for (int k = 0; k < 8; k++) begin
+          region_event(h + 60 * k, 180, rng.range(2, 8));
+          env.trigger(h + 60 * k + latency);
+        end
+        saturated_from = h + latency + 150;
+        saturated_to   = saturated_from + 700;
+
+        // register reads every 20 or so crossings while the lane is full
+        read_from = h + latency + 20;
+        for (int k = 0; k < 30; k++) begin
+          int list[5] = '{`LROC_REG_ID, `LROC_REG_LATENCY, `LROC_REG_MON_INTERVAL,
+                          `LROC_REG_NEXT_TAG, `LROC_REG_CNT_FRAMES};
+          read_from = spaced_read(list[k%5], read_from);
+        end
+
+        // a burst of six reads in consecutive frames: the first four fit the
+        // queue, the last two may find it full
+        read_from += 80;
+        for (int k = 0; k < 6; k++) begin
+          int d;
+          d = env.read(`LROC_REG_CNT_LOSS0 + k % n_col(), read_from);
+          if (k >= 4) env.model.read_may_drop[d] = 1'b1;
+          read_from = d - LROC_CMD_EFFECT + 1;
+        end
+        read_from += 100;
+        for (int k = 0; k < 4; k++) read_from = spaced_read(`LROC_REG_WINDOW + k, read_from);
+      end
+      1: begin
+        // one more read with the lane quiet
+        void'(spaced_read(`LROC_REG_ID, from));
+        void'(env.write(`LROC_REG_MON_INTERVAL, 0, from + 40));
+      end
+      default: begin
+        lroc_report::info($sformatf(
+            "lane 0 from crossing %0d to %0d: %0d blocks, %0d idle, %0d monitoring, %0d reads answered, longest register block wait %0d",
+            saturated_from, saturated_to, blocks_in_window, idle_in_window, mon_in_window,
+            reads_in_window, env.sb.reg_latency_max));
+        expect_true(idle_in_window <= 2, "lane 0 was not saturated");
+        expect_true(reads_in_window >= 20, "too few register blocks while saturated");
+        expect_true(mon_in_window >= 3, "no monitoring blocks while saturated");
+        expect_true(8 * (reads_in_window + mon_in_window) <= blocks_in_window + 8,
+                    "service blocks above one in eight");
+      end
+    endcase
+  endfunction
+
+  int idle_in_window;
+  int blocks_in_window;
+  int mon_in_window;
+  int reads_in_window;
+
+  virtual function void on_crossing(int n);
+    int total;
+    total = env.merge.data_per_lane[0] + env.merge.idle_per_lane[0] + env.sb.reads_checked +
+        env.sb.mon_blocks;
+    if (n == saturated_from) begin
+      idle_at_from   = env.merge.idle_per_lane[0];
+      blocks_at_from = total;
+      mon_at_from    = env.sb.mon_blocks;
+      reads_at_from  = env.sb.reads_checked;
+    end
+    if (n == saturated_to) begin
+      idle_in_window   = env.merge.idle_per_lane[0] - idle_at_from;
+      blocks_in_window = total - blocks_at_from;
+      mon_in_window    = env.sb.mon_blocks - mon_at_from;
+      reads_in_window  = env.sb.reads_checked - reads_at_from;
+    end
+    super.on_crossing(n);
+  endfunction
+endclass
+
+// -----------------------------------------------------------------------------
+// Every global register: reset values, then two rounds of writes
+// -----------------------------------------------------------------------------
+class lroc_test_registers extends lroc_services_test;
+  int rw[$];
+
+  function new();
+    super.new("svc_registers");
+    budget = 12000;
+    stages = 5;
+    rw = '{`LROC_REG_LATENCY, `LROC_REG_WINDOW, `LROC_REG_MODE, `LROC_REG_TIMEOUT,
+           `LROC_REG_HIT_CAP, `LROC_REG_PACK_HOLD, `LROC_REG_LANES, `LROC_REG_COLMASK_LO,
+           `LROC_REG_COLMASK_HI, `LROC_REG_ORBIT, `LROC_REG_INJ_CTRL, `LROC_REG_INJ_DELAY,
+           `LROC_REG_INJ_WIDTH, `LROC_REG_MON_INTERVAL, `LROC_REG_DSY_INTERVAL,
+           `LROC_REG_PIX_ADDR, `LROC_REG_PIX_DATA, `LROC_REG_PIX_CMD};
+  endfunction
+
+  // every address of the map, and unused ones around it
+  function void all_addresses(ref int list[$]);
+    list.delete();
+    for (int a = 8'h00; a <= 8'h13; a++) list.push_back(a);
+    for (int a = 8'h20; a <= 8'h2B; a++) list.push_back(a);
+    for (int a = 8'h30; a <= 8'h34; a++) list.push_back(a);
+    list.push_back(`LROC_REG_CNT_CLEAR);
+    for (int c = 0; c < n_col(); c++) list.push_back(`LROC_REG_CNT_LOSS0 + c);
+    list.push_back(8'h14);
+    list.push_back(8'h1F);
+    list.push_back(8'h2C);
+    list.push_back(8'h35);
+    if (n_col() < 32) list.push_back(`LROC_REG_CNT_LOSS0 + n_col());
+    list.push_back(8'h60);
+    list.push_back(8'hFF);
+  endfunction
+
+  // A legal value for the field with the unlisted bits set as well.
+  function int legal_value(int address);
+    int value;
+    case (address)
+      `LROC_REG_LATENCY:      value = rng.range(0, `LROC_LATENCY_MAX);
+      `LROC_REG_WINDOW:       value = rng.below(4);
+      `LROC_REG_TIMEOUT:      value = rng.range(100, 16'hFFFF);
+      `LROC_REG_HIT_CAP:      value = rng.range(1, 1023);
+      `LROC_REG_LANES:        value = rng.range(1, 3);
+      `LROC_REG_ORBIT:        value = rng.range(16, 12'hFFF);
+      `LROC_REG_INJ_DELAY:    value = rng.below(65536);
+      `LROC_REG_MON_INTERVAL: value = rng.range(17, 60);
+      `LROC_REG_PIX_CMD:      value = rng.chance(1, 2) ? 0 : rng.range(6, 7);
+      default:                value = rng.below(65536);
+    endcase
+    return value | (16'hFFFF & ~lroc_model::reg_mask(address));
+  endfunction
+
+  virtual function void run_stage(int index, int from);
+    int list[$];
+    case (index)
+      0: begin
+        all_addresses(list);
+        foreach (list[k]) from = spaced_read(list[k], from);
+      end
+      1, 2: begin
+        // writes to every read-write register, to read-only ones and to
+        // CNT_CLEAR, then every address read back
+        foreach (rw[k]) begin
+          int value;
+          value = legal_value(rw[k]);
+          from  = env.write(rw[k], value, from) - LROC_CMD_EFFECT + 1;
+        end
+        from = env.write(`LROC_REG_ID, 16'h1234, from) - LROC_CMD_EFFECT + 1;
+        from = env.write(`LROC_REG_STATUS, 16'hFFFF, from) - LROC_CMD_EFFECT + 1;
+        from = env.write(`LROC_REG_CNT_FRAMES, 16'h0055, from) - LROC_CMD_EFFECT + 1;
+        from = env.write(`LROC_REG_CNT_CLEAR, 16'h0001, from) - LROC_CMD_EFFECT + 1;
+
+        // the orbit counter runs on from the new ORBIT once a BCR sets it
+        from = env.bcr(from) + 1;
+        all_addresses(list);
+        foreach (list[k]) from = spaced_read(list[k], from);
+      end
+      3: begin
+        // back to the defaults that other stages rely on
+        from = env.write(`LROC_REG_LANES, 0, from) - LROC_CMD_EFFECT + 1;
+        from = env.write(`LROC_REG_MON_INTERVAL, 0, from) - LROC_CMD_EFFECT + 1;
+        from = env.write(`LROC_REG_COLMASK_LO, 0, from) - LROC_CMD_EFFECT + 1;
+        from = env.write(`LROC_REG_COLMASK_HI, 0, from) - LROC_CMD_EFFECT + 1;
+        from = env.write(`LROC_REG_MODE, 0, from) - LROC_CMD_EFFECT + 1;
+        from = env.write(`LROC_REG_HIT_CAP, 1023, from) - LROC_CMD_EFFECT + 1;
+        from = env.write(`LROC_REG_PACK_HOLD, 20, from) - LROC_CMD_EFFECT + 1;
+        from = env.write(`LROC_REG_INJ_CTRL, 0, from) - LROC_CMD_EFFECT + 1;
+        from = env.write(`LROC_REG_LATENCY, 20, from) + 2;
+        latency = 20;
+        from = env.write(`LROC_REG_WINDOW, 0, from) + 2;
+        for (int k = 0; k < rw.size(); k++) from = spaced_read(rw[k], from);
+      end
+      default: begin
+        // one event with the new settings
+        hit_trigger(5, 17, from + 10, 3);
+        hit_trigger(8 * n_col() - 1, 191, from + 30, 5);
+      end
+    endcase
+  endfunction
+endclass
+
+// -----------------------------------------------------------------------------
+// Pixel configuration by pixel, core column and matrix, read back
+// -----------------------------------------------------------------------------
+class lroc_test_pixel_config extends lroc_services_test;
+  int samples = 3;
+  int cols[$];
+  int rows[$];
+
+  function new();
+    super.new("svc_pixel_config");
+    budget  = 40000;
+    latency = 20;
+    stages  = 6;
+  endfunction
+
+  virtual function void build();
+    void'($value$plusargs("SAMPLES=%d", samples));
+    super.build();
+  endfunction
+
+  function int random_cfg();
+    return rng.below(128);
+  endfunction
+
+  function int column_write(int ccol, int cfg, int from);
+    void'(env.write(`LROC_REG_PIX_ADDR, ccol << 11, from));
+    void'(env.write(`LROC_REG_PIX_DATA, cfg, from));
+    return env.write(`LROC_REG_PIX_CMD, `LROC_CFG_WR_CCOL, from) + 1;
+  endfunction
+
+  function int matrix_write(int cfg, int from);
+    void'(env.write(`LROC_REG_PIX_DATA, cfg, from));
+    return env.write(`LROC_REG_PIX_CMD, `LROC_CFG_WR_MATRIX, from) + 1;
+  endfunction
+
+  function int read_samples(int from);
+    foreach (cols[k]) from = pixel_read(cols[k], rows[k], from);
+    return from;
+  endfunction
+
+  virtual function void run_stage(int index, int from);
+    case (index)
+      0: begin
+        // samples in every core column, the column's corners among them
+        for (int c = 0; c < n_col(); c++) begin
+          for (int k = 0; k < samples; k++) begin
+            int col;
+            int row;
+            col = 8 * c + rng.below(8);
+            row = rng.below(192);
+            if (k == 0) begin
+              col = 8 * c + ((c % 2) ? 7 : 0);
+              row = (c % 2) ? 0 : 191;
+            end
+            cols.push_back(col);
+            rows.push_back(row);
+            env.trim_probe(col, row);
+          end
+        end
+        env.trim_probe(0, 0);
+        env.trim_probe(8 * n_col() - 1, 191);
+
+        // reset values, then a matrix write
+        from = read_samples(from);
+        from = matrix_write(7'h05 << 2 | 7'h02, from);
+        from = read_samples(from);
+      end
+      1: begin
+        // every core column, then single pixels on top
+        for (int c = 0; c < n_col(); c++) from = column_write(c, random_cfg(), from);
+        for (int k = 0; k < cols.size(); k += 2)
+          from = env.pixel_write(cols[k], rows[k], random_cfg(), from) + 1;
+        from = read_samples(from);
+      end
+      2: begin
+        // a pixel write, then a column write that covers it
+        from = env.pixel_write(cols[0], rows[0], 7'h7F, from) + 1;
+        from = pixel_read(cols[0], rows[0], from);
+        from = column_write(lroc_geom::ccol(lroc_geom::pixel(cols[0], rows[0])), 7'h2A, from);
+        from = pixel_read(cols[0], rows[0], from);
+        from = matrix_write(7'h11 << 2, from);
+        from = read_samples(from);
+      end
+      3: begin
+        // the mask of each sample seen by hits
+        int h;
+        h = env.setup(latency, 1, from);
+        for (int k = 0; k < cols.size(); k++)
+          from = env.pixel_write(cols[k], rows[k], random_cfg() & 7'h7D, from) + 1;
+        h = from + 10;
+        foreach (cols[k]) env.hit(cols[k], rows[k], h, 2 + k % 5);
+        env.trigger(h + latency);
+      end
+      4: begin
+        from = read_samples(from);
+      end
+      default: ;
+    endcase
+  endfunction
+endclass
+
+// -----------------------------------------------------------------------------
+// Injection: delays and width on inj_o, automatic triggers, collisions
+// -----------------------------------------------------------------------------
+virtual class lroc_injection_test extends lroc_services_test;
+  int inj_cols[$];
+  int inj_rows[$];
+
+  function new(string name);
+    super.new(name);
+  endfunction
+
+  // injection enable on a few pixels in every core column
+  function int enable_pixels(int per_col, int from);
+    for (int c = 0; c < n_col(); c++) begin
+      for (int k = 0; k < per_col; k++) begin
+        int col;
+        int row;
+        col = 8 * c + rng.below(8);
+        row = rng.below(192);
+        inj_cols.push_back(col);
+        inj_rows.push_back(row);
+        env.sensor.inj_width[lroc_geom::pixel(col, row)] = rng.range(1, 14);
+        from = env.pixel_write(col, row, (rng.below(32) << 2) | 7'h02, from) + 1;
+      end
+    end
+    return from;
+  endfunction
+
+  function int settings(int coarse, int fine, int width, bit automatic_trigger, int from);
+    void'(env.write(`LROC_REG_INJ_CTRL, automatic_trigger, from));
+    void'(env.write(`LROC_REG_INJ_DELAY, (fine << 12) | coarse, from));
+    return env.write(`LROC_REG_INJ_WIDTH, width, from) + 1;
+  endfunction
+
+  // Injection command. Returns the crossing P of its pulse, and has the
+  // controller count the automatic trigger when asked to.
+  function int inject(int coarse, int from, bit counted = 1'b1, bit automatic_trigger = 1'b1);
+    int d;
+    int p;
+    d = env.command(`LROC_CODE_INJECT, 0, from);
+    p = d + 1 + coarse;
+    if (automatic_trigger && counted) env.ctrl.expect_injection(p + latency);
+    env.note(p + latency + 40);
+    return p;
+  endfunction
+endclass
+
+class lroc_test_inj_pulse extends lroc_injection_test;
+  function new();
+    super.new("svc_inj_pulse");
+    budget  = 12000;
+    latency = 25;
+    stages  = 4;
+  endfunction
+
+  virtual function void run_stage(int index, int from);
+    case (index)
+      0: begin
+        from = env.setup(latency);
+        from = enable_pixels(4, from);
+        // a core column with injection enabled everywhere, then one pixel
+        // of it switched off again
+        void'(env.write(`LROC_REG_PIX_ADDR, 1 << 11, from));
+        void'(env.write(`LROC_REG_PIX_DATA, 7'h02 | (9 << 2), from));
+        from = env.write(`LROC_REG_PIX_CMD, `LROC_CFG_WR_CCOL, from) + 1;
+        from = env.pixel_write(8 + 3, 50, 7'h00, from) + 1;
+        env.trim_probe(8 + 3, 50);
+      end
+      1: begin
+        // pulses without a trigger: coarse delay, every fine phase, widths
+        // from 1 to past a crossing, and a fine phase above 9
+        int fine[12] = '{0, 1, 2, 3, 4, 5, 6, 7, 8, 9, 12, 15};
+        int width[12] = '{1, 2, 10, 3, 9, 4, 25, 1, 11, 7, 5, 13};
+        for (int k = 0; k < 12; k++) begin
+          int coarse;
+          int p;
+          coarse = (k * 7) % 40;
+          from   = settings(coarse, fine[k], width[k], 1'b0, from);
+          p      = inject(coarse, from, 1'b1, 1'b0);
+          // a second command inside the coarse delay is ignored
+          if (k == 3) void'(env.command(`LROC_CODE_INJECT, 0, from + 2));
+          from   = p + 20;
+        end
+      end
+      2: begin
+        // automatic triggers: the injected hits read out in their crossing,
+        // with the whole core column switched off again to keep events short
+        void'(env.write(`LROC_REG_PIX_ADDR, 1 << 11, from));
+        void'(env.write(`LROC_REG_PIX_DATA, 7'h00, from));
+        from = env.write(`LROC_REG_PIX_CMD, `LROC_CFG_WR_CCOL, from) + 1;
+        foreach (inj_cols[k])
+          if (inj_cols[k] / 8 == 1) from = env.pixel_write(inj_cols[k], inj_rows[k], 7'h02, from) + 1;
+        for (int k = 0; k < 6; k++) begin
+          int coarse;
+          int p;
+          coarse = 3 + 11 * k;
+          from   = settings(coarse, (3 * k) % 10, 1 + 4 * k, 1'b1, from);
+          p      = inject(coarse, from);
+          // a command trigger after it, counted after the injection trigger
+          hit_trigger(4 + k, 100 + k, p + 12, 3);
+          from = p + latency + 30;
+        end
+        // INJ_WIDTH = 0: no pulse, still a trigger
+        from = settings(5, 0, 0, 1'b1, from);
+        void'(inject(5, from));
+      end
+      default: begin
+        void'(spaced_read(`LROC_REG_CNT_LOST, from));
+        void'(spaced_read(`LROC_REG_CNT_TAGERR, from + 20));
+        expect_true(env.model.inj_started == 19 && env.model.inj_ignored == 1,
+                    $sformatf("%0d sequences started, %0d ignored", env.model.inj_started,
+                              env.model.inj_ignored));
+        expect_true(env.model.inj_triggers == 7,
+                    $sformatf("%0d automatic triggers", env.model.inj_triggers));
+      end
+    endcase
+  endfunction
+endclass
+
+// Injection trigger and command trigger in one release crossing, and in
+// neighbouring ones
+class lroc_test_inj_collision extends lroc_injection_test;
+  function new();
+    super.new("svc_inj_collision");
+    budget  = 8000;
+    latency = 30;
+    stages  = 3;
+  endfunction
+
+  virtual function void run_stage(int index, int from);
+    case (index)
+      0: begin
+        from = env.setup(latency);
+        from = enable_pixels(2, from);
+      end
+      1: begin
+        int offsets[3] = '{0, -1, 1};
+        from = settings(10, 4, 6, 1'b1, from);
+        foreach (offsets[k]) begin
+          int p;
+          int t;
+          p = env.command(`LROC_CODE_INJECT, 0, from) + 1 + 10;
+          t = p + latency;
+          if (offsets[k] != 0) env.ctrl.expect_injection(t);
+          // the command trigger selects a hit of its own
+          env.hit((20 + k) % (8 * n_col()), 30 + k, t + offsets[k] - latency, 4);
+          env.trigger(t + offsets[k]);
+          env.note(t + 40);
+          from = t + 60;
+        end
+        hit_trigger(2, 2, from + 10, 2);
+      end
+      default: begin
+        from = spaced_read(`LROC_REG_CNT_LOST, from);
+        from = spaced_read(`LROC_REG_NEXT_TAG, from);
+        from = spaced_read(`LROC_REG_EVCNT_LO, from);
+        expect_true(env.model.inj_lost == 1 && env.model.inj_triggers == 2,
+                    $sformatf("%0d injection triggers lost, %0d released", env.model.inj_lost,
+                              env.model.inj_triggers));
+      end
+    endcase
+  endfunction
+endclass
+
+// Tag 10 and event count 1000 expected on both sides when the automatic
+// trigger comes. The controller counts it, or sends tag 10 again.
+class lroc_test_inj_count extends lroc_injection_test;
+  bit counted;
+  int expect_tag   = 10;
+  int expect_count = 1000;
+
+  function new(bit counted);
+    super.new(counted ? "svc_inj_counted" : "svc_inj_uncounted");
+    this.counted = counted;
+    budget  = 12000;
+    latency = 20;
+    stages  = 5;
+  endfunction
+
+  // Triggers in frames of four, one frame every 16 crossings.
+  function int trigger_run(int count, int from);
+    int f;
+    f = env.ctrl.slot_first(env.ctrl.first_slot_from(from + latency));
+    while (count > 0) begin
+      for (int k = 0; k < 4 && count > 0; k++) begin
+        env.trigger(f + k);
+        count--;
+      end
+      f = env.ctrl.slot_first(env.ctrl.first_slot_from(f + 16));
+    end
+    return f;
+  endfunction
+
+  virtual function void run_stage(int index, int from);
+    case (index)
+      0: begin
+        from = env.setup(latency);
+        from = enable_pixels(1, from);
+        // tag minus count must reach 10 - 1000 modulo 64, that is 34
+        void'(trigger_run(34, from));
+      end
+      1: begin
+        from = env.command(`LROC_CODE_ECR, 0, from) + 1;
+        void'(trigger_run(expect_count, from));
+      end
+      2: begin
+        expect_true(env.ctrl.tag == expect_tag && env.ctrl.evcnt == expect_count,
+                    $sformatf("controller at tag %0d count %0d before the injection", env.ctrl.tag,
+                              env.ctrl.evcnt));
+        from = spaced_read(`LROC_REG_NEXT_TAG, from);
+        from = spaced_read(`LROC_REG_EVCNT_LO, from);
+        from = settings(2, 5, 8, 1'b1, from);
+        void'(inject(2, from, counted));
+      end
+      3: begin
+        // the next command trigger: tag 11 and count 1001 when counted, tag
+        // 10 with a tag error and count 1000 when not
+        if (counted) begin
+          expect_true(env.ctrl.tag == expect_tag + 1, "controller did not count the injection");
+          hit_trigger(9, 9, from + 5, 3);
+        end else begin
+          env.hit(9, 9, from + 5, 3);
+          env.trigger(from + 5 + latency, expect_tag);
+        end
+      end
+      default: begin
+        from = spaced_read(`LROC_REG_NEXT_TAG, from);
+        from = spaced_read(`LROC_REG_EVCNT_LO, from);
+        from = spaced_read(`LROC_REG_CNT_TAGERR, from);
+        check_last_events();
+      end
+    endcase
+  endfunction
+
+  function void check_last_events();
+    lroc_trigger last;
+    lroc_trigger inj;
+    int          size;
+    size = env.model.emit_queue.size();
+    expect_true(size >= 2, "events missing");
+    if (size < 2) return;
+    inj  = env.model.emit_queue[size-2];
+    last = env.model.emit_queue[size-1];
+    expect_true(inj.injection && inj.tag == expect_tag && inj.evcnt == expect_count,
+                $sformatf("injection event tag %0d count %0d", inj.tag, inj.evcnt));
+    if (counted)
+      expect_true(last.tag == expect_tag + 1 && last.evcnt == expect_count + 1 &&
+                  !last.hflags[`LROC_HFLAG_TAG_ERR],
+                  $sformatf("next event tag %0d count %0d flags %b", last.tag, last.evcnt,
+                            last.hflags));
+    else
+      expect_true(last.tag == expect_tag && last.evcnt == expect_count &&
+                  last.hflags[`LROC_HFLAG_TAG_ERR],
+                  $sformatf("next event tag %0d count %0d flags %b", last.tag, last.evcnt,
+                            last.hflags));
+  endfunction
+endclass
+
+// Injection sequences during random traffic and command triggers
+class lroc_test_inj_traffic extends lroc_injection_test;
+  int sequences = 8;
+
+  function new();
+    super.new("svc_inj_traffic");
+    budget  = 15000;
+    latency = 60;
+    stages  = 3;
+  endfunction
+
+  virtual function void run_stage(int index, int from);
+    case (index)
+      0: begin
+        from = env.setup(latency);
+        from = enable_pixels(6, from);
+      end
+      1: begin
+        int injections[$];
+        int t;
+        int last_hit;
+        void'($value$plusargs("SEQUENCES=%d", sequences));
+        from = settings(7, 3, 12, 1'b1, from);
+        for (int k = 0; k < sequences; k++) begin
+          int p;
+          p = inject(7, from + 150 * k);
+          injections.push_back(p + latency);
+        end
+        last_hit = from + 150 * sequences;
+        env.sensor.background(from, last_hit, 3.0e-4, 2.0e-6);
+        env.note(last_hit + 20);
+        t = from + latency + 10;
+        forever begin
+          bit clear;
+          t += rng.exp_gap(30.0);
+          if (t > last_hit + latency) break;
+          clear = 1'b1;
+          foreach (injections[k]) if (t >= injections[k] - 4 && t <= injections[k] + 4) clear = 1'b0;
+          if (clear) free_trigger(t);
+        end
+      end
+      default: begin
+        from = spaced_read(`LROC_REG_CNT_LOST, from);
+        from = spaced_read(`LROC_REG_CNT_TAGERR, from);
+        lroc_report::info($sformatf("%0d injection triggers, %0d events, %0d hits",
+                                    env.model.inj_triggers, env.sb.events_checked,
+                                    env.sb.hits_checked));
+        expect_true(env.model.inj_triggers == sequences, "automatic triggers missing");
+      end
+    endcase
+  endfunction
+endclass
+
+// -----------------------------------------------------------------------------
+// Counters and monitoring blocks after random traffic with errors
+// -----------------------------------------------------------------------------
+class lroc_test_monitoring extends lroc_services_test;
+  int interval = 20;
+
+  function new();
+    super.new("svc_monitoring");
+    budget  = 15000;
+    latency = 80;
+    stages  = 3;
+  endfunction
+
+  virtual function void run_stage(int index, int from);
+    case (index)
+      0: begin
+        int h;
+        int t;
+        int last_hit;
+        h = env.setup(latency);
+        void'(env.write(`LROC_REG_MON_INTERVAL, interval, h));
+        void'(env.write(`LROC_REG_HIT_CAP, 6, h));
+        env.sb.check_targets = 1'b0;
+        h += 30;
+
+        // random traffic at three times design occupancy
+        last_hit = h + 2500;
+        env.sensor.background(h, last_hit, 3.0e-4, 5.0e-6);
+        env.note(last_hit + 20);
+        // bad frames, a bunch error and a read request refused in automatic mode
+        void'(env.ctrl.raw_frame(16'h8001, h + 400));
+        void'(env.ctrl.raw_frame(lroc_frame::trigger(4'b1000, 3) ^ 16'h0004, h + 700));
+        env.note(h + 720);
+        void'(env.command(`LROC_CODE_BCR, 0, h + 1200));
+        void'(env.command(`LROC_CODE_READ_REQ, 10'd17, h + 1800));
+
+        t = h + latency;
+        forever begin
+          t += rng.exp_gap(40.0);
+          if (t > last_hit + latency) break;
+          free_trigger(t);
+        end
+
+        // region losses: eight hits in one region in eight crossings, in
+        // both the first and the last core column
+        for (int k = 0; k < 8; k++) begin
+          env.hit(2 + k % 2, 40 + (k / 2) % 2, h + 300 + k, 1);
+          env.hit(8 * n_col() - 1 - k % 2, 120 + (k / 2) % 2, h + 900 + 2 * k, 1);
+        end
+        // a truncated event
+        for (int k = 0; k < 9; k++) env.hit(8 * (k % n_col()) + 4, 20 * k + 1, h + 1500, 2);
+        free_trigger(h + 1500 + latency);
+      end
+      1: begin
+        // a tag error with the lane quiet
+        hit_trigger(30 % (8 * n_col()), 33, from + 5, 2);
+        env.trigger(from + 200, 5);
+      end
+      default: begin
+        check_intervals();
+      end
+    endcase
+  endfunction
+
+  function void check_intervals();
+    int gaps;
+    expect_true(env.sb.mon_blocks >= 100, $sformatf("only %0d monitoring blocks", env.sb.mon_blocks));
+    gaps = 0;
+    for (int k = 1; k < env.sb.mon_crossings.size(); k++) begin
+      int gap;
+      gap = env.sb.mon_crossings[k] - env.sb.mon_crossings[k-1];
+      if (gap < interval - 17 || gap > interval + 17) gaps++;
+    end
+    lroc_report::info($sformatf("%0d monitoring blocks, %0d gaps off the interval, oldest sample %0d crossings",
+                                env.sb.mon_blocks, gaps, env.sb.mon_age_max));
+    expect_true(gaps <= 4, "monitoring blocks off their interval");
+  endfunction
+endclass
+
+// -----------------------------------------------------------------------------
 // Registry
 // -----------------------------------------------------------------------------
 class lroc_tests_services;
   static function lroc_test create(string name);
     case (name)
+      "svc_lanes":         begin lroc_test_lanes t = new; return t; end
+      "svc_lanes4":        begin lroc_test_lanes4 t = new; return t; end
+      "svc_share":         begin lroc_test_service_share t = new; return t; end
+      "svc_registers":     begin lroc_test_registers t = new; return t; end
+      "svc_pixel_config":  begin lroc_test_pixel_config t = new; return t; end
+      "svc_inj_pulse":     begin lroc_test_inj_pulse t = new; return t; end
+      "svc_inj_collision": begin lroc_test_inj_collision t = new; return t; end
+      "svc_inj_counted":   begin lroc_test_inj_count t = new(1'b1); return t; end
+      "svc_inj_uncounted": begin lroc_test_inj_count t = new(1'b0); return t; end
+      "svc_inj_traffic":   begin lroc_test_inj_traffic t = new; return t; end
+      "svc_monitoring":    begin lroc_test_monitoring t = new; return t; end
       default: return null;
     endcase
   endfunction
