@@ -257,7 +257,8 @@ The bunch counter has 12 bits and counts crossings from 0 to ``ORBIT - 1``, then
 periphery reset the bunch count of crossing ``E`` is 0. A BCR
 sets the count of its frame's first crossing ``F`` to 0. If the count that the chip had for crossing
 ``F`` was not 0, the BCR is a bunch error. It is counted and sets the bunch-error flag in the next
-header. The first BCR after a periphery reset or after a write to ``ORBIT`` is not checked. Status bit 4 is set
+header. The first BCR after a periphery reset or after a write to ``ORBIT`` is not checked, and the bunch
+count between a write to ``ORBIT`` and the next BCR is not defined. Status bit 4 is set
 while BCRs are checked, that is from the first BCR after such a reset or write. Every BCR
 also reloads the region stamps, which changes nothing while they are in step.
 

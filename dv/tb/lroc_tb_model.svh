@@ -543,7 +543,11 @@ class lroc_model;
     case (address)
       `LROC_REG_MON_INTERVAL: mon_written = n;
       `LROC_REG_LATENCY: latency_changed(n);
-      `LROC_REG_ORBIT:   orbit_written = 1'b1;
+      `LROC_REG_ORBIT: begin
+        // the bunch count is unknown until the next BCR (section 5.3)
+        orbit_written = 1'b1;
+        bcr_crossing  = -1;
+      end
       `LROC_REG_LANES:   lanes_changed = n;
       `LROC_REG_PIX_CMD: pixel_access(n);
       default: ;

@@ -254,6 +254,7 @@ class lroc_scoreboard;
     int mask;
     int status_mask;
     int status;
+    bit unknown;
     mon_blocks++;
     mon_crossings.push_back(block.crossing);
     mon_addresses.push_back(block.address);
@@ -264,11 +265,15 @@ class lroc_scoreboard;
                                    mon_next));
     mon_next = model.monitor_next(block.address);
     sample   = -1;
-    for (int c = block.crossing; c >= block.crossing - mon_age_bound; c--)
+    unknown  = 1'b0;
+    for (int c = block.crossing; c >= block.crossing - mon_age_bound; c--) begin
+      if (recent_bunch.exists(c) && recent_bunch[c] < 0) unknown = 1'b1;
       if (recent_bunch.exists(c) && recent_bunch[c] == block.bunch) begin
         sample = c;
         break;
       end
+    end
+    if (sample < 0 && unknown) return;
     if (sample < 0) begin
       lroc_report::error($sformatf(
           "monitoring block at crossing %0d: bunch count %0d of no crossing in the last %0d",
