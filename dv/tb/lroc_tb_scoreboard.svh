@@ -22,6 +22,7 @@ class lroc_scoreboard;
 
   // register blocks (section 7.4)
   int        reg_latency_max = -1;
+  int        reg_spaced_max  = -1;
   int        reg_bound       = 40;
   int        reads_dropped   = 0;
 
@@ -195,6 +196,7 @@ class lroc_scoreboard;
     reads_checked++;
     latency = block.crossing - r.crossing;
     if (latency > reg_latency_max) reg_latency_max = latency;
+    if (spaced_reads(next_read - 1) && latency > reg_spaced_max) reg_spaced_max = latency;
     if (!r.may_drop && reg_bound > 0 && latency > reg_bound && spaced_reads(next_read - 1))
       lroc_report::error($sformatf("register block of the read of %h in crossing %0d left %0d crossings later, bound %0d",
                                    r.address, r.crossing, latency, reg_bound));

@@ -291,9 +291,13 @@ class lroc_test_service_share extends lroc_services_test;
       end
       default: begin
         lroc_report::info($sformatf(
-            "lane 0 from crossing %0d to %0d: %0d blocks, %0d idle, %0d monitoring, %0d reads answered, longest register block wait %0d",
+            "lane 0 from crossing %0d to %0d: %0d blocks, %0d idle, %0d monitoring, %0d reads answered",
             saturated_from, saturated_to, blocks_in_window, idle_in_window, mon_in_window,
-            reads_in_window, env.sb.reg_latency_max));
+            reads_in_window));
+        lroc_report::info($sformatf(
+            "longest register block wait %0d crossings for spaced reads, %0d for any, %0d reads of the burst not answered",
+            env.sb.reg_spaced_max, env.sb.reg_latency_max, env.sb.reads_dropped));
+        expect_true(env.sb.reg_spaced_max >= 0, "no spaced read measured");
         expect_true(idle_in_window <= 2, "lane 0 was not saturated");
         expect_true(reads_in_window >= 20, "too few register blocks while saturated");
         expect_true(mon_in_window >= 3, "no monitoring blocks while saturated");
@@ -851,7 +855,7 @@ class lroc_test_monitoring extends lroc_services_test;
     super.new("svc_monitoring");
     budget  = 15000;
     latency = 80;
-    stages  = 3;
+    stages  = 4;
   endfunction
 
   virtual function void run_stage(int index, int from);
@@ -895,9 +899,33 @@ class lroc_test_monitoring extends lroc_services_test;
         free_trigger(h + 1500 + latency);
       end
       1: begin
-        // a tag error with the lane quiet
+        // a tag error with the lane quiet, then a trigger that repeats the
+        // tag of one still in the table and is lost
+        int t;
         hit_trigger(30 % (8 * n_col()), 33, from + 5, 2);
         env.trigger(from + 200, 5);
+        t = env.ctrl.slot_first(env.ctrl.first_slot_from(from + 300));
+        region_event(t - latency, 40, 3);
+        env.trigger(t, 40);
+        env.trigger(t + 4, 40);
+        hit_trigger(12, 70, t + 30 - latency, 3);
+      end
+      2: begin
+        // request mode: one event requested, the next one times out
+        int d;
+        int tag;
+        int t;
+        tag = env.ctrl.tag;
+        d   = env.write(`LROC_REG_MODE, 1, from);
+        d   = env.write(`LROC_REG_TIMEOUT, 50, d);
+        t   = env.ctrl.slot_first(env.ctrl.first_slot_from(d + 10));
+        env.hit(6, 6, t - latency, 2);
+        env.trigger(t);
+        env.hit(7, 8, t + 8 - latency, 2);
+        env.trigger(t + 8);
+        void'(env.command(`LROC_CODE_READ_REQ, 10'(tag), t + 20));
+        d = env.write(`LROC_REG_MODE, 0, t + 200);
+        void'(env.write(`LROC_REG_TIMEOUT, 4000, d));
       end
       default: begin
         check_intervals();
@@ -916,6 +944,15 @@ class lroc_test_monitoring extends lroc_services_test;
     end
     lroc_report::info($sformatf("%0d monitoring blocks, %0d gaps off the interval, oldest sample %0d crossings",
                                 env.sb.mon_blocks, gaps, env.sb.mon_age_max));
+    begin
+      int address;
+      address = `LROC_REG_CNT_FRAMES;
+      repeat (12 + n_col()) begin
+        lroc_report::info($sformatf("counter %h: %0d counted by the model", address,
+                                    env.model.cnt[address].total()));
+        address = env.model.monitor_next(address);
+      end
+    end
     expect_true(gaps <= 4, "monitoring blocks off their interval");
   endfunction
 endclass
