@@ -441,6 +441,10 @@ class lroc_test_pixel_config extends lroc_services_test;
   int cols[$];
   int rows[$];
 
+  // The full matrix runs the column writes, pixel writes and one read-back
+  // round only, to stay within a minute.
+  bit short_run = 1'b0;
+
   function new();
     super.new("svc_pixel_config");
     budget  = 40000;
@@ -450,6 +454,7 @@ class lroc_test_pixel_config extends lroc_services_test;
 
   virtual function void build();
     void'($value$plusargs("SAMPLES=%d", samples));
+    short_run = $test$plusargs("SHORT");
     super.build();
   endfunction
 
@@ -496,6 +501,7 @@ class lroc_test_pixel_config extends lroc_services_test;
         env.trim_probe(8 * n_col() - 1, 191);
 
         // reset values, then a matrix write
+        if (short_run) return;
         from = read_samples(from);
         from = matrix_write(7'h05 << 2 | 7'h02, from);
         from = read_samples(from);
@@ -506,6 +512,7 @@ class lroc_test_pixel_config extends lroc_services_test;
         for (int k = 0; k < cols.size(); k += 2)
           from = env.pixel_write(cols[k], rows[k], random_cfg(), from) + 1;
         from = read_samples(from);
+        if (short_run) stage = stages - 1;
       end
       2: begin
         // a pixel write, then a column write that covers it
