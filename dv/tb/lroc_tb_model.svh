@@ -59,6 +59,7 @@ endclass
 class lroc_counter;
   int possible[$];
   int certain[$];
+  int clears[$];
 
   // counted in a crossing from first to last; the read sees it after a delay
   function void add(int first, int last = -1);
@@ -66,16 +67,27 @@ class lroc_counter;
     certain.push_back(((last < 0) ? first : last) + LROC_COUNT_DELAY);
   endfunction
 
+  // A monitoring block can carry a value sampled before the clear, so the
+  // increments are kept and counted from the last clear before the sample.
   function void clear(int crossing);
-    possible.delete();
-    certain.delete();
+    clears.push_back(crossing);
+  endfunction
+
+  function int last_clear(int n);
+    int from;
+    from = -1000000;
+    foreach (clears[k]) if (clears[k] <= n && clears[k] > from) from = clears[k];
+    return from;
   endfunction
 
   // value certainly reached and value possibly reached by a read at crossing n
   function void range(int n, output int lo, output int hi);
-    lo = 0;
-    hi = 0;
+    int from;
+    from = last_clear(n);
+    lo   = 0;
+    hi   = 0;
     foreach (possible[k]) begin
+      if (possible[k] < from) continue;
       if (certain[k] <= n) lo++;
       if (possible[k] <= n) hi++;
     end
@@ -83,8 +95,14 @@ class lroc_counter;
     if (hi > 16'hFFFF) hi = 16'hFFFF;
   endfunction
 
+  // increments since the last clear
   function int total();
-    return possible.size();
+    int from;
+    int count;
+    from  = (clears.size() > 0) ? clears[$] : -1000000;
+    count = 0;
+    foreach (possible[k]) if (possible[k] >= from) count++;
+    return count;
   endfunction
 endclass
 

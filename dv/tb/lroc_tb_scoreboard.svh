@@ -23,6 +23,7 @@ class lroc_scoreboard;
   // register blocks (section 7.4)
   int        reg_latency_max = -1;
   int        reg_spaced_max  = -1;
+  int        reg_crossings[$];
   int        reg_bound       = 40;
   int        reads_dropped   = 0;
 
@@ -194,6 +195,7 @@ class lroc_scoreboard;
     end
     r = model.reg_reads[next_read++];
     reads_checked++;
+    reg_crossings.push_back(block.crossing);
     latency = block.crossing - r.crossing;
     if (latency > reg_latency_max) reg_latency_max = latency;
     if (spaced_reads(next_read - 1) && latency > reg_spaced_max) reg_spaced_max = latency;

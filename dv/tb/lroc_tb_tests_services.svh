@@ -233,6 +233,8 @@ endclass
 class lroc_test_service_share extends lroc_services_test;
   int saturated_from;
   int saturated_to;
+  int fast_from = -1;
+  int fast_to   = -1;
   int idle_at_from;
   int blocks_at_from;
   int mon_at_from;
@@ -242,7 +244,7 @@ class lroc_test_service_share extends lroc_services_test;
     super.new("svc_share");
     budget  = 12000;
     latency = 40;
-    stages  = 3;
+    stages  = 5;
   endfunction
 
   virtual function void run_stage(int index, int from);
@@ -285,11 +287,42 @@ class lroc_test_service_share extends lroc_services_test;
         for (int k = 0; k < 4; k++) read_from = spaced_read(`LROC_REG_WINDOW + k, read_from);
       end
       1: begin
-        // one more read with the lane quiet
-        void'(spaced_read(`LROC_REG_ID, from));
-        void'(env.write(`LROC_REG_MON_INTERVAL, 0, from + 40));
+        // one more read with the lane quiet, then monitoring blocks due
+        // every 4 crossings, which the share cuts to one in eight blocks
+        from      = spaced_read(`LROC_REG_ID, from);
+        fast_from = env.write(`LROC_REG_MON_INTERVAL, 4, from) + 40;
+        fast_to   = fast_from + 330;
+        void'(env.write(`LROC_REG_MON_INTERVAL, 0, fast_to + 10));
+      end
+      2: begin
+        // four lanes: service blocks stay on lane 0 and out of the striping
+        int h;
+        int read_from;
+        h = env.write(`LROC_REG_LANES, 3, from) + 10;
+        void'(env.write(`LROC_REG_MON_INTERVAL, 30, h));
+        h += 30;
+        for (int k = 0; k < 8; k++) begin
+          region_event(h + 50 * k, 120, rng.range(2, 8));
+          env.trigger(h + 50 * k + latency);
+        end
+        read_from = h + latency;
+        for (int k = 0; k < 20; k++) read_from = spaced_read(`LROC_REG_LATENCY + k % 6, read_from);
+      end
+      3: begin
+        from = env.write(`LROC_REG_MON_INTERVAL, 0, from);
+        from = env.write(`LROC_REG_LANES, 0, from + 60);
+        void'(spaced_read(`LROC_REG_LANES, from + 10));
       end
       default: begin
+        int fast;
+        fast = 0;
+        foreach (env.sb.mon_crossings[k])
+          if (env.sb.mon_crossings[k] >= fast_from && env.sb.mon_crossings[k] < fast_to) fast++;
+        lroc_report::info($sformatf("%0d monitoring blocks in %0d crossings due every 4", fast,
+                                    fast_to - fast_from));
+        expect_true(fast >= 19 && fast <= 21, "monitoring blocks not at one in eight blocks");
+        for (int l = 1; l < `LROC_LANES; l++)
+          expect_true(env.merge.data_per_lane[l] > 0, $sformatf("no data on lane %0d", l));
         lroc_report::info($sformatf(
             "lane 0 from crossing %0d to %0d: %0d blocks, %0d idle, %0d monitoring, %0d reads answered",
             saturated_from, saturated_to, blocks_in_window, idle_in_window, mon_in_window,
@@ -613,7 +646,7 @@ class lroc_test_inj_pulse extends lroc_injection_test;
         // pulses without a trigger: coarse delay, every fine phase, widths
         // from 1 to past a crossing, and a fine phase above 9
         int fine[12] = '{0, 1, 2, 3, 4, 5, 6, 7, 8, 9, 12, 15};
-        int width[12] = '{1, 2, 10, 3, 9, 4, 25, 1, 11, 7, 5, 13};
+        int width[12] = '{1, 2, 10, 3, 9, 4, 25, 1, 255, 7, 5, 13};
         for (int k = 0; k < 12; k++) begin
           int coarse;
           int p;
@@ -667,7 +700,7 @@ class lroc_test_inj_collision extends lroc_injection_test;
     super.new("svc_inj_collision");
     budget  = 8000;
     latency = 30;
-    stages  = 3;
+    stages  = 4;
   endfunction
 
   virtual function void run_stage(int index, int from);
@@ -693,11 +726,29 @@ class lroc_test_inj_collision extends lroc_injection_test;
         end
         hit_trigger(2, 2, from + 10, 2);
       end
+      2: begin
+        // three-crossing windows: a command trigger one crossing after the
+        // injection trigger ends its window, and an injection trigger two
+        // crossings after a command trigger ends that one's
+        int offsets[2] = '{1, -2};
+        from = env.write(`LROC_REG_WINDOW, 2, from) + 2;
+        foreach (offsets[k]) begin
+          int p;
+          int t;
+          p = env.command(`LROC_CODE_INJECT, 0, from) + 1 + 10;
+          t = p + latency;
+          env.ctrl.expect_injection(t);
+          for (int j = -2; j < 3; j++) env.hit((10 + 2 * k + (j & 1)) % (8 * n_col()), 60 + 4 * j + k, p + j, 2);
+          env.trigger(t + offsets[k]);
+          env.note(t + 40);
+          from = t + 60;
+        end
+      end
       default: begin
         from = spaced_read(`LROC_REG_CNT_LOST, from);
         from = spaced_read(`LROC_REG_NEXT_TAG, from);
         from = spaced_read(`LROC_REG_EVCNT_LO, from);
-        expect_true(env.model.inj_lost == 1 && env.model.inj_triggers == 2,
+        expect_true(env.model.inj_lost == 1 && env.model.inj_triggers == 4,
                     $sformatf("%0d injection triggers lost, %0d released", env.model.inj_lost,
                               env.model.inj_triggers));
       end
@@ -862,7 +913,7 @@ class lroc_test_monitoring extends lroc_services_test;
     super.new("svc_monitoring");
     budget  = 15000;
     latency = 80;
-    stages  = 4;
+    stages  = 5;
   endfunction
 
   virtual function void run_stage(int index, int from);
@@ -934,6 +985,17 @@ class lroc_test_monitoring extends lroc_services_test;
         d = env.write(`LROC_REG_MODE, 0, t + 200);
         void'(env.write(`LROC_REG_TIMEOUT, 4000, d));
       end
+      3: begin
+        // every counter read, cleared, and read again
+        for (int a = `LROC_REG_CNT_FRAMES; a <= `LROC_REG_CNT_TRUNC; a++) from = spaced_read(a, from);
+        for (int c = 0; c < n_col(); c++) from = spaced_read(`LROC_REG_CNT_LOSS0 + c, from);
+        from = env.write(`LROC_REG_CNT_CLEAR, 1, from);
+        lroc_report::info($sformatf("CNT_CLEAR written in crossing %0d", from));
+        from++;
+        for (int a = `LROC_REG_CNT_FRAMES; a <= `LROC_REG_CNT_TRUNC; a++) from = spaced_read(a, from);
+        for (int c = 0; c < n_col(); c++) from = spaced_read(`LROC_REG_CNT_LOSS0 + c, from);
+        env.note(from + 5 * interval);
+      end
       default: begin
         check_intervals();
       end
@@ -946,8 +1008,20 @@ class lroc_test_monitoring extends lroc_services_test;
     gaps = 0;
     for (int k = 1; k < env.sb.mon_crossings.size(); k++) begin
       int gap;
+      bit reads;
       gap = env.sb.mon_crossings[k] - env.sb.mon_crossings[k-1];
+
+      // register blocks go first, so a gap with one in it may be longer
+      reads = 1'b0;
+      foreach (env.sb.reg_crossings[j])
+        if (env.sb.reg_crossings[j] > env.sb.mon_crossings[k-1] &&
+            env.sb.reg_crossings[j] < env.sb.mon_crossings[k])
+          reads = 1'b1;
+      if (reads) continue;
       if (gap < interval - 17 || gap > interval + 17) gaps++;
+      if (gap > interval + 17)
+        lroc_report::info($sformatf("monitoring gap of %0d crossings before crossing %0d", gap,
+                                    env.sb.mon_crossings[k]));
     end
     lroc_report::info($sformatf("%0d monitoring blocks, %0d gaps off the interval, oldest sample %0d crossings",
                                 env.sb.mon_blocks, gaps, env.sb.mon_age_max));
