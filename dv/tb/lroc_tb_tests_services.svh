@@ -73,11 +73,12 @@ virtual class lroc_services_test extends lroc_test;
   endfunction
 
   // Read back through the columns (PIX_CMD 4). Returns the next free crossing.
+  // The two writes of the next read keep the reads over 17 crossings apart.
   function int pixel_read(int col, int row, int from);
     int d;
     void'(env.write(`LROC_REG_PIX_ADDR, pixel_address(col, row), from));
     d = env.write(`LROC_REG_PIX_CMD, `LROC_CFG_RD_PIXEL, from);
-    return spaced_read(`LROC_REG_PIX_RDATA, d + 3);
+    return env.read(`LROC_REG_PIX_RDATA, d + 3) - LROC_CMD_EFFECT + 1;
   endfunction
 
   // Trigger unless its frame slot already holds another command.
@@ -102,6 +103,7 @@ endclass
 class lroc_test_lanes extends lroc_services_test;
   int lane_plan[$];
   int events = 4;
+  int monitor_interval = 0;
 
   function new(string name = "svc_lanes");
     super.new(name);
@@ -121,6 +123,7 @@ class lroc_test_lanes extends lroc_services_test;
     if (index == 0) begin
       h = env.setup(latency);
       env.sb.check_targets = 1'b0;
+      if (monitor_interval > 0) void'(env.write(`LROC_REG_MON_INTERVAL, monitor_interval, h));
       traffic(h + 10, events);
       return;
     end
@@ -136,8 +139,11 @@ class lroc_test_lanes extends lroc_services_test;
       return;
     end
     if (index == lane_plan.size()) begin
-      // idle fill after the last change, then the checks
-      env.note(from + 80);
+      // idle fill after the last change, long enough for monitoring blocks
+      // of every counter, then the checks
+      int missing;
+      missing = (monitor_interval > 0) ? 12 + n_col() - env.sb.mon_blocks : 0;
+      env.note(from + 80 + ((missing > 0) ? 17 * missing : 0));
       return;
     end
     final_checks();
@@ -180,6 +186,9 @@ class lroc_test_lanes extends lroc_services_test;
   endfunction
 
   function void final_checks();
+    if (env.model.regs[`LROC_REG_MON_INTERVAL] != 0)
+      expect_true(env.sb.mon_blocks >= 12 + n_col(),
+                  $sformatf("%0d monitoring blocks, fewer than the counters", env.sb.mon_blocks));
     for (int l = 0; l < `LROC_LANES; l++) begin
       expect_true(env.merge.data_per_lane[l] > 0, $sformatf("lane %0d sent no data block", l));
       expect_true(env.merge.idle_per_lane[l] > 0, $sformatf("lane %0d sent no idle block", l));
@@ -212,6 +221,8 @@ class lroc_test_lanes4 extends lroc_test_lanes;
     super.new("svc_lanes4");
     lane_plan = '{0, 3};
     events    = 3;
+    // monitoring blocks as fast as the share allows, through every counter
+    monitor_interval = 4;
   endfunction
 
   virtual function void run_stage(int index, int from);
@@ -542,7 +553,7 @@ class lroc_test_pixel_config extends lroc_services_test;
       1: begin
         // every core column, then single pixels on top
         for (int c = 0; c < n_col(); c++) from = column_write(c, random_cfg(), from);
-        for (int k = 0; k < cols.size(); k += 2)
+        for (int k = 0; k < cols.size(); k += short_run ? 4 : 2)
           from = env.pixel_write(cols[k], rows[k], random_cfg(), from) + 1;
         from = read_samples(from);
         if (short_run) stage = stages - 1;
@@ -641,6 +652,8 @@ class lroc_test_inj_pulse extends lroc_injection_test;
         from = env.write(`LROC_REG_PIX_CMD, `LROC_CFG_WR_CCOL, from) + 1;
         from = env.pixel_write(8 + 3, 50, 7'h00, from) + 1;
         env.trim_probe(8 + 3, 50);
+        // a masked pixel still carries the strobe but reports no hit
+        from = env.pixel_write(6, 70, 7'h03, from) + 1;
       end
       1: begin
         // pulses without a trigger: coarse delay, every fine phase, widths
@@ -657,6 +670,9 @@ class lroc_test_inj_pulse extends lroc_injection_test;
           if (k == 3) void'(env.command(`LROC_CODE_INJECT, 0, from + 2));
           from   = p + 20;
         end
+        // the largest coarse delay
+        from = settings(511, 2, 3, 1'b0, from);
+        from = inject(511, from, 1'b1, 1'b0) + 20;
       end
       2: begin
         // automatic triggers: the injected hits read out in their crossing,
@@ -683,7 +699,7 @@ class lroc_test_inj_pulse extends lroc_injection_test;
       default: begin
         void'(spaced_read(`LROC_REG_CNT_LOST, from));
         void'(spaced_read(`LROC_REG_CNT_TAGERR, from + 20));
-        expect_true(env.model.inj_started == 19 && env.model.inj_ignored == 1,
+        expect_true(env.model.inj_started == 20 && env.model.inj_ignored == 1,
                     $sformatf("%0d sequences started, %0d ignored", env.model.inj_started,
                               env.model.inj_ignored));
         expect_true(env.model.inj_triggers == 7,
