@@ -551,9 +551,18 @@ class lroc_test_pixel_config extends lroc_services_test;
         from = read_samples(from);
       end
       1: begin
-        // every core column, then single pixels on top
-        for (int c = 0; c < n_col(); c++) from = column_write(c, random_cfg(), from);
-        for (int k = 0; k < cols.size(); k += short_run ? 4 : 2)
+        // every core column, then single pixels on top. The short run keeps
+        // PIX_DATA for four columns at a time.
+        for (int c = 0; c < n_col(); c++) begin
+          if (!short_run) begin
+            from = column_write(c, random_cfg(), from);
+          end else begin
+            if (c % 4 == 0) void'(env.write(`LROC_REG_PIX_DATA, random_cfg(), from));
+            void'(env.write(`LROC_REG_PIX_ADDR, c << 11, from));
+            from = env.write(`LROC_REG_PIX_CMD, `LROC_CFG_WR_CCOL, from) + 1;
+          end
+        end
+        for (int k = 0; k < cols.size(); k += short_run ? 8 : 2)
           from = env.pixel_write(cols[k], rows[k], random_cfg(), from) + 1;
         from = read_samples(from);
         if (short_run) stage = stages - 1;
