@@ -22,6 +22,7 @@ virtual class lroc_services_test extends lroc_test;
 
   virtual function void build();
     rng = new(env.sensor.rng.next());
+    env.note(env.command_ready(env.first_e));
     run_stage(0, env.command_ready(env.first_e));
     stage         = 1;
     planned_until = env.last_action;
@@ -72,13 +73,15 @@ virtual class lroc_services_test extends lroc_test;
         (lroc_geom::rcol(pixel) << 2) | lroc_geom::pix_in_region(pixel);
   endfunction
 
-  // Read back through the columns (PIX_CMD 4). Returns the next free crossing.
-  // The two writes of the next read keep the reads over 17 crossings apart.
+  // Read back through the columns (PIX_CMD 4), in the frame after the
+  // PIX_CMD write, which takes effect in D + 4, the first crossing a read
+  // can. Returns the next free crossing. The two writes of the next read
+  // keep the reads over 17 crossings apart.
   function int pixel_read(int col, int row, int from);
     int d;
     void'(env.write(`LROC_REG_PIX_ADDR, pixel_address(col, row), from));
     d = env.write(`LROC_REG_PIX_CMD, `LROC_CFG_RD_PIXEL, from);
-    return env.read(`LROC_REG_PIX_RDATA, d + 3) - LROC_CMD_EFFECT + 1;
+    return env.read(`LROC_REG_PIX_RDATA, d - LROC_CMD_EFFECT + 1) - LROC_CMD_EFFECT + 1;
   endfunction
 
   // Trigger unless its frame slot already holds another command.
@@ -386,6 +389,7 @@ class lroc_test_registers extends lroc_services_test;
     super.new("svc_registers");
     budget = 12000;
     stages = 5;
+    // stage 3 holds the immediate reads and the return to the defaults
     rw = '{`LROC_REG_LATENCY, `LROC_REG_WINDOW, `LROC_REG_MODE, `LROC_REG_TIMEOUT,
            `LROC_REG_HIT_CAP, `LROC_REG_PACK_HOLD, `LROC_REG_LANES, `LROC_REG_COLMASK_LO,
            `LROC_REG_COLMASK_HI, `LROC_REG_ORBIT, `LROC_REG_INJ_CTRL, `LROC_REG_INJ_DELAY,
@@ -454,6 +458,14 @@ class lroc_test_registers extends lroc_services_test;
         foreach (list[k]) from = spaced_read(list[k], from);
       end
       3: begin
+        // each register read in the frame after its own write
+        foreach (rw[k]) begin
+          int d;
+          if (rw[k] == `LROC_REG_LANES || rw[k] == `LROC_REG_ORBIT) continue;
+          d    = env.write(rw[k], legal_value(rw[k]), from);
+          from = spaced_read(rw[k], d - LROC_CMD_EFFECT + 1) + 8;
+        end
+
         // back to the defaults that other stages rely on
         from = env.write(`LROC_REG_LANES, 0, from) - LROC_CMD_EFFECT + 1;
         from = env.write(`LROC_REG_MON_INTERVAL, 0, from) - LROC_CMD_EFFECT + 1;
@@ -485,8 +497,8 @@ class lroc_test_pixel_config extends lroc_services_test;
   int cols[$];
   int rows[$];
 
-  // The full matrix runs the column writes, pixel writes and one read-back
-  // round only, to stay within a minute.
+  // The full matrix runs the column writes with a read-back in each core
+  // column only, to stay within a minute.
   bit short_run = 1'b0;
 
   function new();
@@ -551,21 +563,27 @@ class lroc_test_pixel_config extends lroc_services_test;
         from = read_samples(from);
       end
       1: begin
-        // every core column, then single pixels on top. The short run keeps
-        // PIX_DATA for four columns at a time.
-        for (int c = 0; c < n_col(); c++) begin
-          if (!short_run) begin
-            from = column_write(c, random_cfg(), from);
-          end else begin
+        // The short run points PIX_ADDR at the sample of each core column,
+        // writes the column from it and reads the sample back, with PIX_DATA
+        // kept for four columns at a time.
+        if (short_run) begin
+          for (int c = 0; c < n_col(); c++) begin
+            int d;
             if (c % 4 == 0) void'(env.write(`LROC_REG_PIX_DATA, random_cfg(), from));
-            void'(env.write(`LROC_REG_PIX_ADDR, c << 11, from));
-            from = env.write(`LROC_REG_PIX_CMD, `LROC_CFG_WR_CCOL, from) + 1;
+            void'(env.write(`LROC_REG_PIX_ADDR, pixel_address(cols[c * samples], rows[c * samples]), from));
+            void'(env.write(`LROC_REG_PIX_CMD, `LROC_CFG_WR_CCOL, from));
+            d    = env.write(`LROC_REG_PIX_CMD, `LROC_CFG_RD_PIXEL, from);
+            from = env.read(`LROC_REG_PIX_RDATA, d - LROC_CMD_EFFECT + 1) - LROC_CMD_EFFECT + 1;
           end
+          stage = stages - 1;
+          return;
         end
-        for (int k = 0; k < cols.size(); k += short_run ? 8 : 2)
+
+        // every core column, then single pixels on top
+        for (int c = 0; c < n_col(); c++) from = column_write(c, random_cfg(), from);
+        for (int k = 0; k < cols.size(); k += 2)
           from = env.pixel_write(cols[k], rows[k], random_cfg(), from) + 1;
         from = read_samples(from);
-        if (short_run) stage = stages - 1;
       end
       2: begin
         // a pixel write, then a column write that covers it
