@@ -806,8 +806,8 @@ class lroc_test_inj_count extends lroc_injection_test;
   int expect_tag   = 10;
   int expect_count = 1000;
 
-  function new(bit counted);
-    super.new(counted ? "svc_inj_counted" : "svc_inj_uncounted");
+  function new(string name, bit counted);
+    super.new(name);
     this.counted = counted;
     budget  = 12000;
     latency = 20;
@@ -1094,8 +1094,8 @@ class lroc_tests_services;
       "svc_pixel_config":  begin lroc_test_pixel_config t = new; return t; end
       "svc_inj_pulse":     begin lroc_test_inj_pulse t = new; return t; end
       "svc_inj_collision": begin lroc_test_inj_collision t = new; return t; end
-      "svc_inj_counted":   begin lroc_test_inj_count t = new(1'b1); return t; end
-      "svc_inj_uncounted": begin lroc_test_inj_count t = new(1'b0); return t; end
+      "svc_inj_counted":   begin lroc_test_inj_count t = new(name, 1'b1); return t; end
+      "svc_inj_uncounted": begin lroc_test_inj_count t = new(name, 1'b0); return t; end
       "svc_inj_traffic":   begin lroc_test_inj_traffic t = new; return t; end
       "svc_monitoring":    begin lroc_test_monitoring t = new; return t; end
       default: return null;
