@@ -539,9 +539,11 @@ at least 17 crossings between register reads never fills it, and the register bl
 reads leaves lane 0 within 40 crossings of the crossing in which the read takes effect. Monitoring
 blocks are sent every ``MON_INTERVAL`` crossings, when no register block waits, and step through the
 counters 0x20 to 0x2B and then ``CNT_LOSS[0]`` to ``CNT_LOSS[N_COL-1]``, starting at 0x20 after a
-periphery reset. A monitoring block that cannot leave when it falls due waits, and at most one waits.
-Its status, bunch count and counter value are taken in one crossing, at most 40 crossings before the
-block leaves, so the bunch count dates the counter value.
+periphery reset. A monitoring block that cannot leave when it falls due waits. Lane 0 holds one
+service block for its next slot, and at most one further monitoring block waits behind it, so blocks
+that fall due meanwhile are merged into that one. A monitoring block's status, bunch count and
+counter value are taken in one crossing, at most 40 crossings before the block leaves, so the bunch
+count dates the counter value.
 
 8 Matrix services
 =================

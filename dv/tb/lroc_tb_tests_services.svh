@@ -249,6 +249,8 @@ class lroc_test_service_share extends lroc_services_test;
   int saturated_to;
   int fast_from = -1;
   int fast_to   = -1;
+  int stretch_from = -1;
+  int stretch_to   = -1;
   int idle_at_from;
   int blocks_at_from;
   int mon_at_from;
@@ -258,7 +260,7 @@ class lroc_test_service_share extends lroc_services_test;
     super.new("svc_share");
     budget  = 12000;
     latency = 40;
-    stages  = 5;
+    stages  = 6;
   endfunction
 
   virtual function void run_stage(int index, int from);
@@ -323,12 +325,47 @@ class lroc_test_service_share extends lroc_services_test;
         for (int k = 0; k < 20; k++) read_from = spaced_read(`LROC_REG_LATENCY + k % 6, read_from);
       end
       3: begin
+        // register reads 16 crossings apart take every service slot for
+        // three monitoring intervals. Lane 0 holds one block for its next
+        // slot and one more may wait, so at most two leave in the 40
+        // crossings after the last register block, where the share allows
+        // three.
+        from = env.write(`LROC_REG_MON_INTERVAL, 100, from) + 40;
+        for (int k = 0; k < 20; k++) begin
+          int d;
+          d = env.read(`LROC_REG_ID + k % 3, from);
+          if (k == 0) stretch_from = d;
+          stretch_to = d;
+          from = d + 11;
+        end
+        env.note(stretch_to + 150);
+      end
+      4: begin
         from = env.write(`LROC_REG_MON_INTERVAL, 0, from);
         from = env.write(`LROC_REG_LANES, 0, from + 60);
         void'(spaced_read(`LROC_REG_LANES, from + 10));
       end
       default: begin
         int fast;
+        int during;
+        int after;
+        int last_block;
+        during     = 0;
+        after      = 0;
+        last_block = -1;
+        foreach (env.sb.reg_read_at[k])
+          if (env.sb.reg_read_at[k] == stretch_to) last_block = env.sb.reg_crossings[k];
+        expect_true(last_block > 0, "last read of the stretch not answered");
+        foreach (env.sb.mon_crossings[k]) begin
+          if (env.sb.mon_crossings[k] > stretch_from + 40 && env.sb.mon_crossings[k] <= last_block)
+            during++;
+          if (env.sb.mon_crossings[k] > last_block && env.sb.mon_crossings[k] <= last_block + 40)
+            after++;
+        end
+        lroc_report::info($sformatf(
+            "%0d monitoring blocks while reads took the slots, %0d in the 40 crossings after",
+            during, after));
+        expect_true(after <= 2, "more than two monitoring blocks waited");
         fast = 0;
         foreach (env.sb.mon_crossings[k])
           if (env.sb.mon_crossings[k] >= fast_from && env.sb.mon_crossings[k] < fast_to) fast++;
@@ -505,7 +542,7 @@ class lroc_test_pixel_config extends lroc_services_test;
     super.new("svc_pixel_config");
     budget  = 40000;
     latency = 20;
-    stages  = 6;
+    stages  = 8;
   endfunction
 
   virtual function void build();
@@ -607,8 +644,43 @@ class lroc_test_pixel_config extends lroc_services_test;
       4: begin
         from = read_samples(from);
       end
+      5: begin
+        // region stamps (PIX_CMD 5) of every sample's region: all regions
+        // run in step with the reference, so the stamp minus the crossing of
+        // the read is one constant modulo 512
+        first_stamp_read = env.sb.reg_data.size();
+        foreach (cols[k]) begin
+          int d;
+          void'(env.write(`LROC_REG_PIX_ADDR, pixel_address(cols[k], rows[k]), from));
+          d    = env.write(`LROC_REG_PIX_CMD, `LROC_CFG_RD_STAMP, from);
+          from = env.read(`LROC_REG_PIX_RDATA, d - LROC_CMD_EFFECT + 1) - LROC_CMD_EFFECT + 1 +
+              4 * rng.below(3);
+        end
+      end
+      6: check_stamps();
       default: ;
     endcase
+  endfunction
+
+  int first_stamp_read = -1;
+
+  function void check_stamps();
+    int offset;
+    int count;
+    offset = -1;
+    count  = 0;
+    for (int k = first_stamp_read; k < env.sb.reg_data.size(); k++) begin
+      int value;
+      if (env.sb.reg_address[k] != `LROC_REG_PIX_RDATA) continue;
+      value = mod_pos(env.sb.reg_data[k] - env.sb.reg_read_at[k], 512);
+      if (offset < 0) offset = value;
+      expect_true(value == offset, $sformatf("region stamp %0d read in crossing %0d is %0d off the others",
+                                             env.sb.reg_data[k], env.sb.reg_read_at[k],
+                                             mod_pos(value - offset, 512)));
+      count++;
+    end
+    expect_true(count == cols.size(), $sformatf("%0d stamp reads answered", count));
+    lroc_report::info($sformatf("%0d region stamps read, stamp minus read crossing %0d", count, offset));
   endfunction
 endclass
 
