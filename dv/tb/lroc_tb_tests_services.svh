@@ -808,6 +808,49 @@ class lroc_test_inj_pulse extends lroc_injection_test;
   endfunction
 endclass
 
+// Injection enable on the whole matrix by broadcast, then off again
+class lroc_test_inj_matrix extends lroc_injection_test;
+  function new();
+    super.new("svc_inj_matrix");
+    budget  = 10000;
+    latency = 40;
+    stages  = 4;
+  endfunction
+
+  virtual function void run_stage(int index, int from);
+    case (index)
+      0: begin
+        from = env.setup(latency);
+        env.sb.check_targets = 1'b0;
+        void'(env.write(`LROC_REG_LANES, 3, from));
+        void'(env.write(`LROC_REG_PIX_DATA, 7'h02 | (21 << 2), from));
+        from = env.write(`LROC_REG_PIX_CMD, `LROC_CFG_WR_MATRIX, from) + 1;
+        env.trim_probe(0, 0);
+        env.trim_probe(8 * n_col() - 1, 191);
+      end
+      1: begin
+        // every pixel injected, one event of every region
+        from = settings(4, 7, 15, 1'b1, from);
+        void'(inject(4, from));
+      end
+      2: begin
+        // enable off everywhere: no strobe, an empty injection event
+        void'(env.write(`LROC_REG_PIX_DATA, 7'h00, from));
+        from = env.write(`LROC_REG_PIX_CMD, `LROC_CFG_WR_MATRIX, from) + 1;
+        void'(inject(4, from));
+      end
+      default: begin
+        lroc_report::info($sformatf("%0d events, %0d hits", env.sb.events_checked,
+                                    env.sb.hits_checked));
+        expect_true(env.sb.hits_checked >= n_col() * `LROC_REGIONS,
+                    "injected hits of the whole matrix not read out");
+        from = env.write(`LROC_REG_LANES, 0, from);
+        void'(spaced_read(`LROC_REG_LANES, from + 5));
+      end
+    endcase
+  endfunction
+endclass
+
 // Injection trigger and command trigger in one release crossing, and in
 // neighbouring ones
 class lroc_test_inj_collision extends lroc_injection_test;
@@ -1166,6 +1209,7 @@ class lroc_tests_services;
       "svc_pixel_config":  begin lroc_test_pixel_config t = new; return t; end
       "svc_inj_pulse":     begin lroc_test_inj_pulse t = new; return t; end
       "svc_inj_collision": begin lroc_test_inj_collision t = new; return t; end
+      "svc_inj_matrix":    begin lroc_test_inj_matrix t = new; return t; end
       "svc_inj_counted":   begin lroc_test_inj_count t = new(name, 1'b1); return t; end
       "svc_inj_uncounted": begin lroc_test_inj_count t = new(name, 1'b0); return t; end
       "svc_inj_traffic":   begin lroc_test_inj_traffic t = new; return t; end
