@@ -8,8 +8,9 @@
 // Stage 0 runs when the decoder is locked. Every later stage starts in the
 // crossing after the previous one has been received in full.
 virtual class lroc_services_test extends lroc_test;
-  int      stage  = 0;
-  int      stages = 1;
+  int      stage         = 0;
+  int      stages        = 1;
+  int      planned_until = 0;
   lroc_rng rng;
 
   function new(string name);
@@ -17,8 +18,6 @@ virtual class lroc_services_test extends lroc_test;
   endfunction
 
   pure virtual function void run_stage(int index, int from);
-
-  int      planned_until = 0;
 
   virtual function void build();
     rng = new(env.sensor.rng.next());
@@ -105,8 +104,11 @@ endclass
 // -----------------------------------------------------------------------------
 class lroc_test_lanes extends lroc_services_test;
   int lane_plan[$];
-  int events = 4;
+  int events           = 4;
   int monitor_interval = 0;
+  int probe_start[$];
+  int probe_lane_of[$];
+  int probe_skip[$];
 
   function new(string name = "svc_lanes");
     super.new(name);
@@ -161,10 +163,6 @@ class lroc_test_lanes extends lroc_services_test;
       env.trigger(at + latency);
     end
   endfunction
-
-  int probe_start[$];
-  int probe_lane_of[$];
-  int probe_skip[$];
 
   function void probe_at(int lane, int crossing, int skip);
     probe_start.push_back(crossing);
@@ -247,14 +245,18 @@ endclass
 class lroc_test_service_share extends lroc_services_test;
   int saturated_from;
   int saturated_to;
-  int fast_from = -1;
-  int fast_to   = -1;
+  int fast_from    = -1;
+  int fast_to      = -1;
   int stretch_from = -1;
   int stretch_to   = -1;
   int idle_at_from;
   int blocks_at_from;
   int mon_at_from;
   int reads_at_from;
+  int idle_in_window;
+  int blocks_in_window;
+  int mon_in_window;
+  int reads_in_window;
 
   function new();
     super.new("svc_share");
@@ -391,11 +393,6 @@ class lroc_test_service_share extends lroc_services_test;
     endcase
   endfunction
 
-  int idle_in_window;
-  int blocks_in_window;
-  int mon_in_window;
-  int reads_in_window;
-
   virtual function void on_crossing(int n);
     int total;
     total = env.merge.data_per_lane[0] + env.merge.idle_per_lane[0] + env.sb.reads_checked +
@@ -530,9 +527,10 @@ endclass
 // Pixel configuration by pixel, core column and matrix, read back
 // -----------------------------------------------------------------------------
 class lroc_test_pixel_config extends lroc_services_test;
-  int samples = 3;
+  int samples          = 3;
   int cols[$];
   int rows[$];
+  int first_stamp_read = -1;
 
   // The full matrix runs the column writes with a read-back in each core
   // column only, to stay within a minute.
@@ -661,8 +659,6 @@ class lroc_test_pixel_config extends lroc_services_test;
       default: ;
     endcase
   endfunction
-
-  int first_stamp_read = -1;
 
   function void check_stamps();
     int offset;
