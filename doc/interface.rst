@@ -527,6 +527,8 @@ table.
 A write taking effect in crossing ``D`` reaches the lanes by crossing ``D + 4``. A lane switched off
 sends zero words from then on, and a lane switched on sends the first sync-header bit of its first
 block as bit 31 of a lane word. Lanes that stay active continue their block streams and scramblers.
+A partial block that waits for ``PACK_HOLD`` (section 6.5) across the write is dealt as the first
+block of the new count.
 
 7.4 Service blocks
 ------------------

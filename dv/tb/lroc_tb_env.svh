@@ -46,6 +46,8 @@ class lroc_env;
   int                lanes_band_until = -1;
   bit        [  3:0] lanes_settling   = 0;
   int                lane_locks[4];
+  longint            blocks_before_change = 0;
+  int                lanes_before_change  = 1;
 
   // receivers joining a lane mid-stream, checked against the lane's own
   lroc_lane_rx       probes[$];
@@ -280,7 +282,9 @@ class lroc_env;
         foreach (probes[k]) if (probes[k].lane == l) probe_running[k] = 1'b0;
       end
     end
-    lanes_band_until = n + LROC_LANES_BAND;
+    lanes_band_until     = n + LROC_LANES_BAND;
+    blocks_before_change = merge.next_k;
+    lanes_before_change  = merge.n_active;
     merge.restart(now_active);
   endfunction
 

@@ -106,6 +106,10 @@ class lroc_test_lanes extends lroc_services_test;
   int lane_plan[$];
   int events           = 4;
   int monitor_interval = 0;
+  bit hold_case        = 1'b1;
+  int hold_write       = -1;
+  int hold_blocks      = -1;
+  int hold_lanes       = -1;
   int probe_start[$];
   int probe_lane_of[$];
   int probe_skip[$];
@@ -130,6 +134,21 @@ class lroc_test_lanes extends lroc_services_test;
       env.sb.check_targets = 1'b0;
       if (monitor_interval > 0) void'(env.write(`LROC_REG_MON_INTERVAL, monitor_interval, h));
       traffic(h + 10, events);
+      return;
+    end
+    if (index == lane_plan.size() - 1 && hold_case) begin
+      // The table is empty once the trailer is handed to the lanes, while
+      // the block holding it may wait for PACK_HOLD. That block is formed
+      // after the LANES write, so it is the first block of the new count.
+      int d;
+      int t;
+      d = env.write(`LROC_REG_PACK_HOLD, 200, from);
+      t = d + 10 + latency;
+      region_event(d + 10, 7, 3);
+      env.trigger(t);
+      hold_write = env.write(`LROC_REG_LANES, lane_plan[index], t + 60);
+      d = env.write(`LROC_REG_PACK_HOLD, 20, t + 260);
+      traffic(d + 10, 2);
       return;
     end
     if (index <= lane_plan.size() - 1) begin
@@ -173,6 +192,10 @@ class lroc_test_lanes extends lroc_services_test;
   virtual function void on_crossing(int n);
     foreach (probe_start[k])
       if (probe_start[k] == n) env.probe_lane(probe_lane_of[k], probe_skip[k]);
+    if (n == hold_write + 1) begin
+      hold_blocks = int'(env.blocks_before_change);
+      hold_lanes  = env.lanes_before_change;
+    end
     super.on_crossing(n);
   endfunction
 
@@ -187,6 +210,13 @@ class lroc_test_lanes extends lroc_services_test;
   endfunction
 
   function void final_checks();
+    if (hold_case) begin
+      lroc_report::info($sformatf(
+          "block waiting for PACK_HOLD across the LANES write: %0d blocks on %0d lanes before it",
+          hold_blocks, hold_lanes));
+      expect_true(hold_lanes > 1 && hold_blocks % hold_lanes != 0,
+                  "the old count would also have put the waiting block on lane 0");
+    end
     if (env.model.regs[`LROC_REG_MON_INTERVAL] != 0)
       expect_true(env.sb.mon_blocks >= 12 + n_col(),
                   $sformatf("%0d monitoring blocks, fewer than the counters", env.sb.mon_blocks));
@@ -222,6 +252,7 @@ class lroc_test_lanes4 extends lroc_test_lanes;
     super.new("svc_lanes4");
     lane_plan = '{0, 3};
     events    = 3;
+    hold_case = 1'b0;
     // monitoring blocks as fast as the share allows, through every counter
     monitor_interval = 4;
   endfunction
@@ -708,9 +739,10 @@ virtual class lroc_injection_test extends lroc_services_test;
     return from;
   endfunction
 
-  function int settings(int coarse, int fine, int width, bit automatic_trigger, int from);
+  function int settings(int coarse, int fine, int width, bit automatic_trigger, int from,
+                        int unused_bits = 0);
     void'(env.write(`LROC_REG_INJ_CTRL, automatic_trigger, from));
-    void'(env.write(`LROC_REG_INJ_DELAY, (fine << 12) | coarse, from));
+    void'(env.write(`LROC_REG_INJ_DELAY, (fine << 12) | (unused_bits << 9) | coarse, from));
     return env.write(`LROC_REG_INJ_WIDTH, width, from) + 1;
   endfunction
 
@@ -759,7 +791,7 @@ class lroc_test_inj_pulse extends lroc_injection_test;
           int coarse;
           int p;
           coarse = (k * 7) % 40;
-          from   = settings(coarse, fine[k], width[k], 1'b0, from);
+          from   = settings(coarse, fine[k], width[k], 1'b0, from, (k == 5) ? 7 : 0);
           p      = inject(coarse, from, 1'b1, 1'b0);
           // a second command inside the coarse delay is ignored
           if (k == 3) void'(env.command(`LROC_CODE_INJECT, 0, from + 2));
