@@ -563,12 +563,17 @@ as 9.
 
 The periphery keeps a reference stamp that advances once per crossing and never jumps. The region
 stamps are reloaded from it on every BCR and after either reset. Every ``DSY_INTERVAL`` crossings the
-periphery reads one region stamp, stepping through all regions, and compares it with the reference. A
-mismatch is counted and sets the desync status. The desync status ends one effective latency after the
-next reload. A reload that changes a region's stamp frees that region's untagged entries and counts them
-as region losses, except an entry that expires in that crossing, which is freed without being counted.
-A region hit allocated in the crossing of such a reload is lost and counted as well. A write to ``LATENCY`` frees every untagged entry in the matrix the same way and
-sets the gap flag as section 3.2 gives.
+periphery reads one region stamp, stepping through all regions, and compares it with the reference.
+Each region is therefore checked once in every ``384 N_COL DSY_INTERVAL`` crossings, in an order that
+is not specified. A mismatch is counted and sets the desync status. The desync status ends one
+effective latency after the next reload. A header carries the desync status of the crossing in which
+its trigger is released. A reload that changes a region's stamp frees that region's untagged entries
+and counts them as region losses, except an entry that expires in that crossing, which is freed without
+being counted. A region hit allocated in the crossing of such a reload is lost and counted as well.
+A write to ``LATENCY`` frees every untagged entry in the matrix the same way and sets the gap flag as
+section 3.2 gives. The entry that expires in the crossing of that reload is the one that the old
+latency expires there. A stored hit keeps the latency it was stored with, so an entry at the end of its
+wait is not counted as lost, and every entry cut short by the new latency is.
 
 8.4 Pixel configuration access
 ------------------------------
@@ -591,7 +596,10 @@ Registers have 8-bit addresses and 16 bits of data. Writes take effect in the cr
 section 4.3. Writes to read-only or unused addresses are ignored, and reads of unused addresses return
 zero. Every bit of the configuration registers 0x01 to 0x12 is stored three times. The majority of the
 three drives the logic and is written back into all three copies every ``clk_per`` cycle, and every
-cycle in which a register needed a correction is counted.
+cycle in which a register needed a correction is counted. An upset of one copy is therefore corrected
+in the next cycle and changes nothing else. When two copies of a bit are upset in one cycle, their
+value wins the vote: the register takes it from the next cycle on, as if it had been written, and
+the cycle is counted as one correction.
 
 9.2 Register map
 ----------------

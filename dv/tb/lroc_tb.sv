@@ -142,9 +142,15 @@ module lroc_tb;
       cmd_i     <= env.cmd_bits;
       rst_per_n <= env.rst_per_n;
       rst_bx_n  <= env.rst_bx_n;
+      if (env.short_per) fork short_pulse(1'b1); join_none
+      if (env.short_bx) fork short_pulse(1'b0); join_none
 
       // middle of the crossing, away from every clock edge
       #13.125;
+      foreach (env.upsets_now[k]) begin
+        automatic lroc_upset upset = env.upsets_now[k];
+        fork apply_upset(upset); join_none
+      end
       changes.delete();
       env.mid_crossing(crossing, lane_o, busy_o, changes);
       foreach (changes[k]) disc_i[changes[k].pixel] = changes[k].value;
@@ -159,6 +165,101 @@ module lroc_tb;
       end
     end
   end
+
+  // ---------------------------------------------------------------------------
+  // Sub-crossing reset pulses
+  // ---------------------------------------------------------------------------
+  // The pulse falls 1.5 clk_per cycles into the crossing and rises 1 ns later,
+  // so no clock edge samples the pin low.
+  task automatic short_pulse(bit periphery);
+    #3.75;
+    if (periphery) rst_per_n = 1'b0;
+    else rst_bx_n = 1'b0;
+    #1.0;
+    if (periphery) rst_per_n = 1'b1;
+    else rst_bx_n = 1'b1;
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Upsets of stamp counters and voted register copies
+  // ---------------------------------------------------------------------------
+  // Each upset is a force released half a clk_per cycle later, between clock
+  // edges, so the flop keeps the upset value until its next edge.
+  localparam string STAMP_PATH = "g_col[1].u_ccol.g_rrow[40].g_rcol[2]";
+
+  // forced values, static because a force keeps reading its right-hand side
+  logic [`LROC_STAMP_W-1:0] stamp_value;
+  logic [             15:0] copy_value [3];
+
+  task automatic apply_upset(lroc_upset upset);
+    if (upset.stamp) upset_stamp(upset);
+    else upset_copies(upset);
+  endtask
+
+  task automatic upset_stamp(lroc_upset upset);
+    if (lroc_geom::region(upset.pixel) != lroc_geom::region_of(1, 40, 2))
+      lroc_report::error($sformatf("testbench upsets only the stamp of region %s", STAMP_PATH));
+    stamp_value = dut.g_col[1].u_ccol.g_rrow[40].g_rcol[2].u_region.u_rbuf.stamp_reg + upset.delta;
+    force dut.g_col[1].u_ccol.g_rrow[40].g_rcol[2].u_region.u_rbuf.stamp_reg = stamp_value;
+    #1.25;
+    release dut.g_col[1].u_ccol.g_rrow[40].g_rcol[2].u_region.u_rbuf.stamp_reg;
+  endtask
+
+`define LROC_TB_FLIP(UNIT, COPY, INDEX) \
+  begin \
+    copy_value[INDEX] = dut.u_cfg.UNIT.COPY ^ mask; \
+    force dut.u_cfg.UNIT.COPY = copy_value[INDEX]; \
+    #1.25; \
+    release dut.u_cfg.UNIT.COPY; \
+  end
+
+`define LROC_TB_FLIP_COPIES(UNIT) \
+  begin \
+    if (double) $assertoff(0, dut.u_cfg.UNIT); \
+    fork \
+      if (copies[0]) `LROC_TB_FLIP(UNIT, copy_a_reg, 0) \
+      if (copies[1]) `LROC_TB_FLIP(UNIT, copy_b_reg, 1) \
+      if (copies[2]) `LROC_TB_FLIP(UNIT, copy_c_reg, 2) \
+    join \
+    if (double) begin \
+      @(posedge clk_per); \
+      @(posedge clk_per); \
+      $asserton(0, dut.u_cfg.UNIT); \
+    end \
+  end
+
+  task automatic upset_copies(lroc_upset upset);
+    logic [15:0] mask;
+    logic [ 2:0] copies;
+    bit          double;
+    mask   = upset.mask;
+    copies = upset.copies;
+    double = (copies == 3'b011) || (copies == 3'b101) || (copies == 3'b110);
+    case (upset.address)
+      `LROC_REG_LATENCY:      `LROC_TB_FLIP_COPIES(u_latency)
+      `LROC_REG_WINDOW:       `LROC_TB_FLIP_COPIES(u_window)
+      `LROC_REG_MODE:         `LROC_TB_FLIP_COPIES(u_mode)
+      `LROC_REG_TIMEOUT:      `LROC_TB_FLIP_COPIES(u_timeout)
+      `LROC_REG_HIT_CAP:      `LROC_TB_FLIP_COPIES(u_hit_cap)
+      `LROC_REG_PACK_HOLD:    `LROC_TB_FLIP_COPIES(u_pack_hold)
+      `LROC_REG_LANES:        `LROC_TB_FLIP_COPIES(u_lanes)
+      `LROC_REG_COLMASK_LO:   `LROC_TB_FLIP_COPIES(u_colmask_lo)
+      `LROC_REG_COLMASK_HI:   `LROC_TB_FLIP_COPIES(u_colmask_hi)
+      `LROC_REG_ORBIT:        `LROC_TB_FLIP_COPIES(u_orbit)
+      `LROC_REG_INJ_CTRL:     `LROC_TB_FLIP_COPIES(u_inj_ctrl)
+      `LROC_REG_INJ_DELAY:    `LROC_TB_FLIP_COPIES(u_inj_delay)
+      `LROC_REG_INJ_WIDTH:    `LROC_TB_FLIP_COPIES(u_inj_width)
+      `LROC_REG_MON_INTERVAL: `LROC_TB_FLIP_COPIES(u_mon_interval)
+      `LROC_REG_DSY_INTERVAL: `LROC_TB_FLIP_COPIES(u_dsy_interval)
+      `LROC_REG_PIX_ADDR:     `LROC_TB_FLIP_COPIES(u_pix_addr)
+      `LROC_REG_PIX_DATA:     `LROC_TB_FLIP_COPIES(u_pix_data)
+      `LROC_REG_PIX_CMD:      `LROC_TB_FLIP_COPIES(u_pix_cmd)
+      default: lroc_report::error($sformatf("no voted register at %h", upset.address));
+    endcase
+  endtask
+
+`undef LROC_TB_FLIP_COPIES
+`undef LROC_TB_FLIP
 
   // ---------------------------------------------------------------------------
   // Front-end response to injection strobes

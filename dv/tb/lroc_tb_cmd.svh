@@ -64,6 +64,7 @@ class lroc_slot;
   int        write_part = -1;
   int        reg_addr   = -1;
   int        reg_data   = 0;
+  bit [15:0] corrupt    = 0;
 endclass
 
 // One trigger as sent by the controller
@@ -290,9 +291,10 @@ class lroc_controller;
     return bits;
   endfunction
 
+  // corrupt flips bits on the line after the frame is made
   function bit [15:0] frame_of(lroc_slot item);
-    if (item.raw) return item.raw_frame;
-    return lroc_frame::make(item.code, item.payload);
+    if (item.raw) return item.raw_frame ^ item.corrupt;
+    return lroc_frame::make(item.code, item.payload) ^ item.corrupt;
   endfunction
 
   // Decide the content of a slot when its first bit goes out.

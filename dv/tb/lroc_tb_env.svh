@@ -6,6 +6,18 @@ class lroc_reset_plan;
   bit periphery;
   int assert_at;
   int release_at;
+  bit short_pulse = 1'b0;
+endclass
+
+// Register upset applied by the testbench in the middle of a crossing
+class lroc_upset;
+  int crossing;
+  bit stamp;
+  int pixel;
+  int delta;
+  int address;
+  int copies;
+  int mask;
 endclass
 
 class lroc_env;
@@ -32,6 +44,10 @@ class lroc_env;
   bit                per_low      = 1'b1;
   bit                bx_low       = 1'b1;
   int                first_e      = 4;
+  bit                short_per    = 1'b0;
+  bit                short_bx     = 1'b0;
+  lroc_upset         upsets[$];
+  lroc_upset         upsets_now[$];
 
   // bookkeeping
   int                crossing     = -1;
@@ -177,6 +193,63 @@ class lroc_env;
     note(release_at + 2);
   endfunction
 
+  // Pulse on a reset pin that starts and ends inside crossing n
+  function void short_reset(bit periphery, int n);
+    lroc_reset_plan plan;
+    plan             = new;
+    plan.periphery   = periphery;
+    plan.assert_at   = n;
+    plan.release_at  = n;
+    plan.short_pulse = 1'b1;
+    resets.push_back(plan);
+    note(n + 2);
+  endfunction
+
+  // Region stamp counter of a pixel's region moved by delta in crossing n
+  function void stamp_upset(int n, int col, int row, int delta);
+    lroc_upset upset;
+    upset          = new;
+    upset.crossing = n;
+    upset.stamp    = 1'b1;
+    upset.pixel    = lroc_geom::pixel(col, row);
+    upset.delta    = delta;
+    upsets.push_back(upset);
+  endfunction
+
+  // Copies (bit 0 a, bit 1 b, bit 2 c) of a voted register flipped by mask
+  function void copy_upset(int n, int address, int copies, int mask);
+    lroc_upset upset;
+    upset          = new;
+    upset.crossing = n;
+    upset.stamp    = 1'b0;
+    upset.address  = address;
+    upset.copies   = copies;
+    upset.mask     = mask;
+    upsets.push_back(upset);
+  endfunction
+
+  // Upsets of crossing n, told to the model at its start
+  function void take_upsets(int n);
+    upsets_now.delete();
+    for (int k = 0; k < upsets.size(); k++) begin
+      lroc_upset upset;
+      upset = upsets[k];
+      if (upset.crossing != n) continue;
+      upsets_now.push_back(upset);
+      upsets.delete(k);
+      k--;
+      if (upset.stamp) begin
+        model.stamp_upset(n, lroc_geom::region(upset.pixel));
+        continue;
+      end
+      model.corrections_modelled = 1'b1;
+      model.cnt[`LROC_REG_CNT_CORRECT].add(n);
+      if (upset.copies == 3 || upset.copies == 5 || upset.copies == 6)
+        model.regs[upset.address] = (model.regs[upset.address] ^ upset.mask) &
+            lroc_model::reg_mask(upset.address);
+    end
+  endfunction
+
   // ---------------------------------------------------------------------------
   // Crossing start: pins for the crossing, model step
   // ---------------------------------------------------------------------------
@@ -184,6 +257,8 @@ class lroc_env;
     lroc_sent_frame sent[$];
     crossing               = n;
     lroc_report::crossing  = n;
+    short_per              = 1'b0;
+    short_bx               = 1'b0;
 
     // reset pins, driven at the edge that starts the crossing
     if (n == 2) begin
@@ -220,6 +295,8 @@ class lroc_env;
       if (resets[k].release_at == n) begin
         if (resets[k].periphery) rst_per_n = 1'b1;
         else rst_bx_n = 1'b1;
+        if (resets[k].short_pulse && resets[k].periphery) short_per = 1'b1;
+        if (resets[k].short_pulse && !resets[k].periphery) short_bx = 1'b1;
       end
       if (resets[k].release_at + 2 == n) begin
         if (resets[k].periphery) begin
@@ -247,6 +324,7 @@ class lroc_env;
     if (model.lanes_changed == n) merge.restart(model.active_lanes());
 
     model.step(n);
+    take_upsets(n);
   endfunction
 
   // ---------------------------------------------------------------------------

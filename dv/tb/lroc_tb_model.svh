@@ -65,6 +65,12 @@ class lroc_counter;
     certain.push_back(((last < 0) ? first : last) + LROC_COUNT_DELAY);
   endfunction
 
+  // counted at most once, from a crossing on, when the test cannot tell
+  function void maybe(int first);
+    possible.push_back(first);
+    certain.push_back(32'h3FFF_FFFF);
+  endfunction
+
   function void clear(int crossing);
     possible.delete();
     certain.delete();
@@ -112,6 +118,9 @@ class lroc_trigger;
   bit        [ 5:0] hflags_free = 0;
   int               complete    = -1;
   int               drain_start = -1;
+  int               drain_end   = -1;
+  int               dropped_at  = -1;
+  int               first_block = -1;
   bit               is_complete = 1'b0;
   bit               queued      = 1'b0;
   int               queued_at   = -1;
@@ -201,6 +210,16 @@ class lroc_model;
   int                hits_seen       = 0;
   int                hits_lost       = 0;
   int                hits_masked     = 0;
+
+  // desync (section 8.3): regions upset by the testbench, and the
+  // crossings where the desync status is set for sure or may be set
+  int                stamp_upset_at[int];
+  int                desync_may_from = 32'h3FFF_FFFF;
+  int                desync_sure_from = 32'h3FFF_FFFF;
+  int                desync_end_lo   = 32'h3FFF_FFFF;
+  int                desync_end_hi   = 32'h3FFF_FFFF;
+  bit                corrections_modelled = 1'b0;
+  int                clear_met[int];
 
   // register reads
   lroc_reg_expect    reg_reads[$];
@@ -476,6 +495,7 @@ class lroc_model;
         end
         orbit_written = 1'b0;
         bcr_crossing  = n - LROC_CMD_EFFECT;
+        stamps_reloaded(n);
       end
       "ecr": begin
         ecr_pending = 1'b1;
@@ -531,13 +551,18 @@ class lroc_model;
     end else if (cnt.exists(address) && address < `LROC_REG_CNT_LOSS0 + n_col) begin
       cnt[address].range(n, r.lo, r.hi);
       if (address == `LROC_REG_CNT_STALL || address == `LROC_REG_CNT_BUSY ||
-          address == `LROC_REG_CNT_CORRECT)
+          (address == `LROC_REG_CNT_CORRECT && !corrections_modelled))
         r.mask = 0;
     end else if (address == `LROC_REG_STATUS) begin
       // locked, no desync, stamps valid, BCRs checked after the first BCR
       r.lo   = orbit_written ? 16'h0009 : 16'h0019;
-      r.hi   = r.lo;
       r.mask = 16'h001D;
+      case (desync_status(n))
+        1:       r.lo[`LROC_ST_DESYNC] = 1'b1;
+        2:       r.mask[`LROC_ST_DESYNC] = 1'b0;
+        default: ;
+      endcase
+      r.hi = r.lo;
     end else if (address == `LROC_REG_EVCNT_LO) begin
       r.lo = int'(event_counter & 16'hFFFF);
       r.hi = r.lo;
@@ -611,6 +636,11 @@ class lroc_model;
     bunch_error  = 1'b0;
     lost_pending = 1'b0;
     gap_flag(trig);
+    case (desync_status(n))
+      1:       trig.hflags[`LROC_HFLAG_DESYNC] = 1'b1;
+      2:       trig.hflags_free[`LROC_HFLAG_DESYNC] = 1'b1;
+      default: ;
+    endcase
     if (in_bx_reset) begin
       trig.mreset = 1'b1;
     end
@@ -705,6 +735,7 @@ class lroc_model;
       end
       trig.drain_start = start;
       last_marker      = start + longest;
+      trig.drain_end   = last_marker;
     end
   endfunction
 
@@ -735,8 +766,9 @@ class lroc_model;
       trig = slots[tag];
       if (trig == null || trig.queued || trig.dropped || trig.state != `LROC_SLOT_TAGGED) continue;
       if (n - trig.tagged_at >= limit) begin
-        trig.dropped = 1'b1;
-        trig.state   = `LROC_SLOT_DROPPING;
+        trig.dropped    = 1'b1;
+        trig.state      = `LROC_SLOT_DROPPING;
+        trig.dropped_at = n;
         cnt[`LROC_REG_CNT_TIMEOUT].add(n);
         foreach (trig.hits[k]) begin
           trig.hits[k].dropped = 1'b1;
@@ -748,11 +780,21 @@ class lroc_model;
     end
   endfunction
 
+  // A drain that reaches the regions in n + 1 or later was written in n at the
+  // earliest, so the clear finds its slot Requested and frees it (section 5.4).
   function void clear(int n);
+    bit freed_reading;
+    freed_reading = 1'b0;
+    count_clear_states(n);
     foreach (slots[tag]) begin
       lroc_trigger trig;
       trig = slots[tag];
       if (trig == null) continue;
+      if (trig.state == `LROC_SLOT_READING && trig.drain_start > n) begin
+        trig.state    = `LROC_SLOT_REQUESTED;
+        freed_reading = 1'b1;
+      end
+      if (trig.state == `LROC_SLOT_PENDING) drop_tagged_part(n, trig);
       if (trig.state == `LROC_SLOT_PENDING || trig.state == `LROC_SLOT_TAGGED ||
           trig.state == `LROC_SLOT_REQUESTED) begin
         trig.dropped = 1'b1;
@@ -777,6 +819,47 @@ class lroc_model;
     for (int k = 0; k < pending.size(); k++) if (pending[k].dropped) begin
       pending.delete(k);
       k--;
+    end
+
+    // the next drain follows the last one still running
+    if (freed_reading) begin
+      last_marker = -1000;
+      foreach (emit_queue[k])
+        if (!emit_queue[k].dropped && emit_queue[k].drain_end > last_marker)
+          last_marker = emit_queue[k].drain_end;
+    end
+  endfunction
+
+  // Slot states that a clear meets, for the tests' coverage
+  function void count_clear_states(int n);
+    foreach (slots[tag]) begin
+      int state;
+      if (slots[tag] == null) continue;
+      state = slots[tag].state;
+      if (state == `LROC_SLOT_READING && slots[tag].drain_start > n) state = `LROC_SLOT_REQUESTED;
+      clear_met[state] = clear_met.exists(state) ? clear_met[state] + 1 : 1;
+    end
+    foreach (all_triggers[k])
+      if (all_triggers[k].state == `LROC_SLOT_DROPPING && all_triggers[k].dropped_at == n - 1)
+        clear_met[`LROC_SLOT_DROPPING] = clear_met.exists(`LROC_SLOT_DROPPING) ?
+            clear_met[`LROC_SLOT_DROPPING] + 1 : 1;
+  endfunction
+
+  // Hits of an open window already tagged by its tag-bus words up to crossing
+  // n are dropped with the other tagged entries in n + 1.
+  function void drop_tagged_part(int n, lroc_trigger trig);
+    int start;
+    start = trig.t - trig.latency;
+    for (int k = 0; k < trig.weff && trig.t + LROC_TAGBUS_DELAY + k <= n; k++) begin
+      if (!by_crossing.exists(start + k)) continue;
+      foreach (by_crossing[start+k].items[j]) begin
+        lroc_rhit rh;
+        rh = by_crossing[start+k].items[j];
+        if (!rh.stored || rh.owner != null || rh.dropped || column_masked(rh.ccol)) continue;
+        rh.dropped = 1'b1;
+        rh.free_lo = n;
+        rh.free_hi = n + 2;
+      end
     end
   endfunction
 
@@ -905,35 +988,83 @@ class lroc_model;
   endfunction
 
   // ---------------------------------------------------------------------------
-  // Latency write (section 8.3): untagged entries are freed and counted
+  // Stamp reloads (section 8.3): untagged entries are freed and counted
   // ---------------------------------------------------------------------------
-  // The write works like a stamp reload that reaches the regions in D + 1
-  // (sections 3.2 and 8.3). The hit of D - 1, allocated in that crossing, is
-  // lost and counted; every untagged entry still held is freed and counted,
-  // except one that expires in D + 1 by the new latency, which the regions
-  // use from then on. Hits of D and later are stored.
+  // A LATENCY write works like a stamp reload of every region that reaches the
+  // regions in D + 1 (sections 3.2 and 8.3). Hits of D and later are stored
+  // with the new latency.
   function void latency_changed(int n);
     latency_write = n;
-    foreach (regions[region]) begin
-      for (int e = 0; e < `LROC_ENTRIES; e++) begin
-        lroc_rhit rh;
-        int       expiry;
-        rh = regions[region].entry[e];
-        if (rh == null || rh.owner != null || rh.dropped) continue;
-        expiry = rh.h + rh.latency + LROC_TAGBUS_DELAY;
-        if (expiry <= n) begin
-          regions[region].entry[e] = null;
-          continue;
-        end
-        if (covered(rh) != 0 && rh.h < n - 1)
-          lroc_report::model_undecided("latency written while a trigger may select a stored hit");
-        rh.dropped = 1'b1;
-        rh.stored  = 1'b0;
+    foreach (regions[region]) reload_region(n, region);
+  endfunction
+
+  // Reload of a region whose stamp changes, in effect in n and reaching the
+  // regions in n + 1. Every untagged entry still held is freed and counted,
+  // the hit of n - 1 (allocated in n + 1) included, except the entry that
+  // expires in n + 1 by the latency it was stored with.
+  function void reload_region(int n, int region);
+    if (!regions.exists(region)) return;
+    for (int e = 0; e < `LROC_ENTRIES; e++) begin
+      lroc_rhit rh;
+      int       expiry;
+      rh = regions[region].entry[e];
+      if (rh == null || rh.owner != null || rh.dropped) continue;
+      expiry = rh.h + rh.latency + LROC_TAGBUS_DELAY;
+      if (expiry <= n) begin
         regions[region].entry[e] = null;
-        if (rh.h + latency() + LROC_TAGBUS_DELAY == n + 1) continue;
-        cnt[`LROC_REG_CNT_LOSS0+rh.ccol].add(n);
+        continue;
       end
+      if (covered(rh) != 0 && rh.h < n - 1)
+        lroc_report::model_undecided("stamps reloaded while a trigger may select a stored hit");
+      rh.dropped = 1'b1;
+      rh.stored  = 1'b0;
+      regions[region].entry[e] = null;
+      if (expiry == n + 1) continue;
+      cnt[`LROC_REG_CNT_LOSS0+rh.ccol].add(n);
     end
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Desync (section 8.3)
+  // ---------------------------------------------------------------------------
+  // The testbench moved the stamp counter of one region in crossing n. The
+  // check order over the regions is free, so the mismatch is found somewhere
+  // within one sweep of every region, and a second check of the region may
+  // follow one sweep after the first.
+  function int stamp_sweep();
+    return n_col * `LROC_REGIONS * regs[`LROC_REG_DSY_INTERVAL] + LROC_COUNT_DELAY;
+  endfunction
+
+  function void stamp_upset(int n, int region);
+    stamp_upset_at[region] = n;
+    cnt[`LROC_REG_CNT_DESYNC].add(n, n + stamp_sweep());
+    if (n < desync_may_from || desync_end_hi < n) desync_may_from = n;
+    desync_sure_from = n + stamp_sweep();
+    desync_end_lo    = 32'h3FFF_FFFF;
+    desync_end_hi    = 32'h3FFF_FFFF;
+  endfunction
+
+  // Every reload brings the upset regions back in step. The desync status
+  // ends one effective latency after the reload reaches the regions.
+  function void stamps_reloaded(int n);
+    if (stamp_upset_at.size() == 0) return;
+    foreach (stamp_upset_at[region]) begin
+      int sweep;
+      sweep = stamp_sweep() - LROC_COUNT_DELAY;
+      for (int check = stamp_upset_at[region] + sweep; check < n; check += sweep)
+        cnt[`LROC_REG_CNT_DESYNC].maybe(check);
+      reload_region(n, region);
+    end
+    stamp_upset_at.delete();
+    desync_end_lo = n + 1 + latency() + `LROC_LAT_OFFSET - 2;
+    desync_end_hi = n + 1 + latency() + `LROC_LAT_OFFSET + 2;
+  endfunction
+
+  // 0 clear, 1 set, 2 either
+  function int desync_status(int n);
+    if (n < desync_may_from || n > desync_end_hi) return 0;
+    if (n >= desync_sure_from && n < desync_end_lo) return 1;
+    return 2;
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -954,6 +1085,11 @@ class lroc_model;
     last_released = null;
     latency_write = -1000000;
     colmask_prev  = 0;
+    stamp_upset_at.delete();
+    desync_may_from  = 32'h3FFF_FFFF;
+    desync_sure_from = 32'h3FFF_FFFF;
+    desync_end_lo    = 32'h3FFF_FFFF;
+    desync_end_hi    = 32'h3FFF_FFFF;
     // events not yet received are lost without a trailer
     foreach (emit_queue[k]) if (!emit_queue[k].received) emit_queue[k].may_vanish = 1'b1;
     foreach (slots[k]) slots[k] = null;

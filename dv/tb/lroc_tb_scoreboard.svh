@@ -134,6 +134,7 @@ class lroc_scoreboard;
     int first;
     int trailer;
     bit idle;
+    trig.first_block = got.first_block_crossing;
     first   = got.first_block_crossing - trig.frame_last;
     trailer = got.trailer_crossing - trig.frame_last;
     idle    = prev_trailer < trig.frame_last;

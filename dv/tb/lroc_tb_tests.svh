@@ -516,15 +516,18 @@ class lroc_test_latency_write extends lroc_test;
     void'(env.read(`LROC_REG_CNT_LOSS0, d + 20));
     void'(env.read(`LROC_REG_CNT_LOSS0 + n_col() - 1, d + 40));
 
-    // second write, to 60: the entry that expires in d + 1 by the new
-    // latency is freed without being counted, its neighbours are counted,
-    // and an entry that expired by the old latency in d is not counted
+    // second write, to 60: the entry that the old latency expires in d + 1
+    // (column 0) is freed without being counted, and one that expired by
+    // the old latency in d is gone; in the last column the entries that the
+    // new latency would expire in d + 1 and its neighbours are counted
     d = env.write(`LROC_REG_LATENCY, 60, d + 140);
     env.hit(top_col, 40, d - 65, 1);
     env.hit(top_col - 2, 60, d - 64, 1);
     env.hit(top_col - 4, 80, d - 66, 1);
     env.hit(top_col - 6, 100, d - 106, 1);
+    env.hit(4, 100, d - 105, 1);
     void'(env.read(`LROC_REG_CNT_LOSS0 + n_col() - 1, d + 20));
+    void'(env.read(`LROC_REG_CNT_LOSS0, d + 40));
 
     // hits of d and later are stored and read with the new latency, and a
     // trigger whose window starts before d has the gap flag
