@@ -598,7 +598,7 @@ zero. Every bit of the configuration registers 0x01 to 0x12 is stored three time
 three drives the logic and is written back into all three copies every ``clk_per`` cycle, and every
 cycle in which a register needed a correction is counted. An upset of one copy is therefore corrected
 in the next cycle and changes nothing else. When two copies of a bit are upset in one cycle, their
-value wins the vote: the register takes it from the next cycle on, as if it had been written, and
+value wins the vote: the register takes it from the next cycle on, and
 the cycle is counted as one correction.
 
 9.2 Register map

@@ -42,6 +42,7 @@ class lroc_rhit;
   // hit crossing from which the entry is free again, once it is known
   int          free_lo  = 32'h3FFF_FFFF;
   int          free_hi  = 32'h3FFF_FFFF;
+  bit          entry_open = 1'b0;
 endclass
 
 class lroc_rhit_list;
@@ -703,6 +704,12 @@ class lroc_model;
   // column, region row, region column, entry
   function void sort_hits(lroc_trigger trig);
     trig.hits.sort() with ((item.ccol << 24) | (item.rrow << 12) | (item.rcol << 4) | item.entry);
+    for (int k = 1; k < trig.hits.size(); k++)
+      if (trig.hits[k].region == trig.hits[k-1].region &&
+          (trig.hits[k].entry_open || trig.hits[k-1].entry_open))
+        lroc_report::model_undecided($sformatf(
+            "two hits of region %0d in the event of trigger %0d, one in an open entry",
+            trig.hits[k].region, trig.t));
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -799,10 +806,11 @@ class lroc_model;
           trig.state == `LROC_SLOT_REQUESTED) begin
         trig.dropped = 1'b1;
         trig.state   = `LROC_SLOT_FREE;
+        // dropped by the regions in n + 1, so free for hits of n (section 5.2)
         foreach (trig.hits[k]) begin
           trig.hits[k].dropped = 1'b1;
           trig.hits[k].free_lo = n;
-          trig.hits[k].free_hi = n + 2;
+          trig.hits[k].free_hi = n;
         end
         if (!trig.is_complete) trig.complete = -1;
         slots[tag] = null;
@@ -858,7 +866,7 @@ class lroc_model;
         if (!rh.stored || rh.owner != null || rh.dropped || column_masked(rh.ccol)) continue;
         rh.dropped = 1'b1;
         rh.free_lo = n;
-        rh.free_hi = n + 2;
+        rh.free_hi = n;
       end
     end
   endfunction
@@ -904,33 +912,52 @@ class lroc_model;
     foreach (by_region[region]) allocate(n, by_region[region]);
   endfunction
 
+  // An entry that may or may not be free ahead of every free entry leaves the
+  // hit's entry open. That is harmless while the region has room and the hit
+  // shares no event with another hit of its region, so the hit takes that
+  // entry in the model and is marked; otherwise the model cannot decide.
   function void allocate(int n, lroc_rhit rh);
     lroc_region_state state;
     int               first_free;
+    int               first_unsure;
     int               unsure;
     int               busy;
+    bit               open_entry;
     hits_seen++;
     if (in_bx_reset || in_per_reset || n < stamps_valid || n < latency_write) return;
     if (column_masked_for_hit(rh.ccol, n)) return;
     if (!regions.exists(rh.region)) regions[rh.region] = new;
-    state      = regions[rh.region];
-    first_free = -1;
-    unsure     = 0;
-    busy       = 0;
+    state        = regions[rh.region];
+    first_free   = -1;
+    first_unsure = -1;
+    unsure       = 0;
+    busy         = 0;
+    open_entry   = 1'b0;
     for (int e = 0; e < `LROC_ENTRIES; e++) begin
       int occ;
       occ = occupancy(state.entry[e], n);
       if (occ == LROC_OCC_FREE) begin
         state.entry[e] = null;
         if (first_free < 0) first_free = e;
-      end else if (occ == LROC_OCC_UNSURE) begin
-        unsure++;
-        if (first_free < 0) begin
-          lroc_report::model_undecided($sformatf(
-              "entry %0d of region %0d may or may not be free for the hit of %0d", e, rh.region, n));
-          first_free = -2;
-        end
-      end else busy++;
+      end else begin
+        if (state.entry[e].entry_open) open_entry = 1'b1;
+        if (occ == LROC_OCC_UNSURE) begin
+          unsure++;
+          if (first_free < 0 && first_unsure < 0) first_unsure = e;
+        end else busy++;
+      end
+    end
+    if (first_unsure >= 0 || (open_entry && busy + unsure >= 4)) begin
+      if (first_free < 0 || busy + unsure > 3) begin
+        lroc_report::model_undecided($sformatf(
+            "an entry of region %0d may or may not be free for the hit of %0d, with %0d busy and %0d unsure",
+            rh.region, n, busy, unsure));
+        return;
+      end
+      if (first_unsure >= 0) begin
+        first_free    = first_unsure;
+        rh.entry_open = 1'b1;
+      end
     end
     if (first_free == -1) begin
       hits_lost++;
@@ -938,7 +965,6 @@ class lroc_model;
       lroc_report::debug($sformatf("model: region %0d loses the hit of %0d", rh.region, n));
       return;
     end
-    if (first_free < 0) return;
     rh.entry = first_free;
     rh.stored = 1'b1;
     state.entry[first_free] = rh;

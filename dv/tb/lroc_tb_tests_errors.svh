@@ -278,6 +278,8 @@ class lroc_test_clear extends lroc_error_test;
   int      clears_until;
   int      next_clear;
   string   state_names[int];
+  bit      handled[int];
+  bit      long_event[int];
 
   function new(bit request);
     super.new(request ? "clear_request" : "clear_auto");
@@ -296,6 +298,8 @@ class lroc_test_clear extends lroc_error_test;
     h       = env.setup(latency, 4);
     rng     = new(env.sensor.rng.next());
     if (request) begin
+      // the first-block target counts from the read request, not the trigger
+      env.sb.check_targets = 1'b0;
       d = env.write(`LROC_REG_MODE, 1, h);
       d = env.write(`LROC_REG_TIMEOUT, 24, d);
       h = d + 2;
@@ -304,7 +308,14 @@ class lroc_test_clear extends lroc_error_test;
     clears_from  = h + latency + 20;
     clears_until = last_hit + latency - 300;
     next_clear   = clears_from;
-    env.sensor.background(h, last_hit, 3.0e-4, 2.0e-6);
+    env.sensor.background(h, last_hit, request ? 1.5e-4 : 3.0e-4, 2.0e-6);
+
+    // now and then an event with a long drain, 30 hits in one core column
+    for (int b = h + 100; b < last_hit - 100; b += 200) begin
+      for (int j = 0; j < 30; j++) env.hit(2 * (j % 4) + 1, 6 * j + 2, b, 2);
+      env.trigger(b + latency);
+      long_event[b+latency] = 1'b1;
+    end
 
     // triggers in bursts, with clusters that make the drains long
     t = h + latency;
@@ -313,7 +324,7 @@ class lroc_test_clear extends lroc_error_test;
       t += rng.exp_gap(14.0);
       burst = rng.chance(1, 3) ? rng.range(2, 4) : 1;
       for (int k = 0; k < burst; k++) begin
-        if (rng.chance(1, 4))
+        if (rng.chance(request ? 2 : 1, 4))
           for (int c = 0; c < 6; c++) env.sensor.cluster(rng.below(8 * n_col() - 1),
                                                            rng.below(191), t + k - latency, 3, 4);
         env.trigger(t + k);
@@ -332,33 +343,73 @@ class lroc_test_clear extends lroc_error_test;
       f = env.ctrl.command(`LROC_CODE_CLEAR, 0, next_clear);
       next_clear = f + rng.range(30, 90);
     end
-    if (request && n > clears_from && n < clears_until && rng.chance(1, 6)) begin
+    if (request && n > clears_from && n < clears_until) begin
       foreach (env.model.slots[tag]) begin
         lroc_trigger trig;
         int          drop_at;
         trig = env.model.slots[tag];
         if (trig == null || trig.state != `LROC_SLOT_TAGGED || trig.queued) continue;
-        drop_at = trig.tagged_at + env.model.regs[`LROC_REG_TIMEOUT];
-        f = drop_at + 1 - LROC_CMD_EFFECT;
-        if (f > n + 2 && env.ctrl.slot_free(env.ctrl.first_slot_from(f)) &&
-            env.ctrl.slot_first(env.ctrl.first_slot_from(f)) == f) begin
-          void'(env.ctrl.command(`LROC_CODE_CLEAR, 0, f));
-          break;
+        if (handled.exists(trig.id)) continue;
+
+        // Dropping: an unrequested event, cleared the crossing after its timeout
+        if (trig.t % 5 == 0) begin
+          drop_at = trig.tagged_at + env.model.regs[`LROC_REG_TIMEOUT];
+          f = drop_at + 1 - LROC_CMD_EFFECT;
+          if (f > n + 2 && env.ctrl.slot_free(env.ctrl.first_slot_from(f)) &&
+              env.ctrl.slot_first(env.ctrl.first_slot_from(f)) == f) begin
+            void'(env.ctrl.command(`LROC_CODE_CLEAR, 0, f));
+            handled[trig.id] = 1'b1;
+          end
+          continue;
+        end
+
+        // Requested: a long event is requested, then another one, which waits
+        // for the drain, and a clear follows
+        if (long_event.exists(trig.t)) begin
+          foreach (env.model.slots[other]) begin
+            lroc_trigger next;
+            next = env.model.slots[other];
+            if (next == null || next == trig || next.queued || next.t % 5 == 0) continue;
+            if (next.state != `LROC_SLOT_TAGGED && next.state != `LROC_SLOT_PENDING) continue;
+            f = env.ctrl.command(`LROC_CODE_READ_REQ, tag, n + 1);
+            f = env.ctrl.command(`LROC_CODE_READ_REQ, other, f + 1);
+            f = env.ctrl.command(`LROC_CODE_CLEAR, 0, f + 1);
+            env.note(f + 20);
+            lroc_report::debug($sformatf("clear at %0d after requests for tags %0d and %0d", f, tag,
+                                         other));
+            handled[trig.id] = 1'b1;
+            break;
+          end
         end
       end
     end
 
-    // read requests for most events, some never asked for so they time out
-    if (request && n < last_hit + latency + 40 && rng.chance(1, 5)) begin
+    // a clear aimed at a queued event that waits for the drain before it
+    if (n > clears_from && n < clears_until && rng.chance(1, 4)) begin
+      int effect;
+      effect = env.ctrl.slot_first(env.ctrl.find_free(n + 1, 1)) + LROC_CMD_EFFECT;
       foreach (env.model.slots[tag]) begin
         lroc_trigger trig;
         trig = env.model.slots[tag];
-        if (trig == null || trig.queued || trig.t % 5 == 0) continue;
+        if (trig == null || trig.state != `LROC_SLOT_READING || trig.drain_start <= effect + 1)
+          continue;
+        void'(env.ctrl.command(`LROC_CODE_CLEAR, 0, n + 1));
+        break;
+      end
+    end
+
+    // read requests in groups, so some wait behind a drain, for most
+    // events; some are never asked for and time out
+    if (request && n < last_hit + latency + 40 && rng.chance(1, 24)) begin
+      int asked;
+      asked = 0;
+      foreach (env.model.slots[tag]) begin
+        lroc_trigger trig;
+        trig = env.model.slots[tag];
+        if (trig == null || trig.queued || trig.t % 5 == 0 || long_event.exists(trig.t)) continue;
         if (trig.state != `LROC_SLOT_PENDING && trig.state != `LROC_SLOT_TAGGED) continue;
-        if (rng.chance(1, 3)) begin
-          void'(env.command(`LROC_CODE_READ_REQ, tag, n + 1));
-          break;
-        end
+        if (asked < 3) void'(env.command(`LROC_CODE_READ_REQ, tag, n + 1));
+        asked++;
       end
     end
 
