@@ -493,8 +493,8 @@ class lroc_test_flags_counters extends lroc_error_test;
     t = d + 10 + latency;
     hit_trigger(9, 20, t - latency, 2);
     hit_trigger(10, 22, t + 8 - latency, 2);
-    void'(env.command(`LROC_CODE_READ_REQ, 63, t + 12));
-    void'(env.command(`LROC_CODE_READ_REQ, 7, t + 16));
+    void'(env.command(`LROC_CODE_READ_REQ, 12, t + 9));
+    void'(env.command(`LROC_CODE_READ_REQ, 63, t + 16));
     d = env.write(`LROC_REG_MODE, 0, t + 80);
 
     // matrix reset with events in the table: the trailer flag
