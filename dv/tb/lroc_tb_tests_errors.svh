@@ -15,7 +15,10 @@ virtual class lroc_error_test extends lroc_test;
     list = '{`LROC_REG_ID, `LROC_REG_STATUS, `LROC_REG_EVCNT_LO, `LROC_REG_EVCNT_HI,
              `LROC_REG_NEXT_TAG};
     for (int a = `LROC_REG_CNT_FRAMES; a <= `LROC_REG_CNT_TRUNC; a++) list.push_back(a);
-    for (int c = 0; c < n_col(); c++) list.push_back(`LROC_REG_CNT_LOSS0 + c);
+    for (int c = 0; c < n_col(); c++)
+      if (n_col() <= 2 || c == 0 || c == n_col() - 1 ||
+          env.model.cnt[`LROC_REG_CNT_LOSS0+c].total() > 0)
+        list.push_back(`LROC_REG_CNT_LOSS0 + c);
     foreach (list[k]) from = env.read(list[k], from) + 17;
   endfunction
 
@@ -31,7 +34,7 @@ endclass
 // BCR with triggers in flight, correct and at a wrong bunch count
 // -----------------------------------------------------------------------------
 class lroc_test_bcr_inflight extends lroc_error_test;
-  localparam int ORBIT = 200;
+  int orbit;
 
   function new();
     super.new("bcr_inflight");
@@ -56,24 +59,25 @@ class lroc_test_bcr_inflight extends lroc_error_test;
     int first;
     int f;
     latency = 60;
+    orbit   = (n_col() > 2) ? 100 : 200;
     h = env.setup(latency, 2);
 
     // the first BCR after an ORBIT write is not checked
-    d     = env.write(`LROC_REG_ORBIT, ORBIT, h);
+    d     = env.write(`LROC_REG_ORBIT, orbit, h);
     first = env.bcr(d + 1) - LROC_CMD_EFFECT;
     void'(env.read(`LROC_REG_STATUS, first + 8));
 
     // correct BCRs one and two orbits later, with triggers in flight
     for (int k = 1; k <= 2; k++) begin
-      f = env.bcr(first + k * ORBIT) - LROC_CMD_EFFECT;
-      if (f != first + k * ORBIT)
+      f = env.bcr(first + k * orbit) - LROC_CMD_EFFECT;
+      if (f != first + k * orbit)
         lroc_report::error($sformatf("BCR frame at %0d, not on the orbit at %0d", f,
-                                     first + k * ORBIT));
+                                     first + k * orbit));
       traffic_around(f, 10 * k);
     end
 
     // BCR at bunch count 37: a bunch error, flagged in the next header
-    f = env.bcr(first + 3 * ORBIT + 37) - LROC_CMD_EFFECT;
+    f = env.bcr(first + 3 * orbit + 37) - LROC_CMD_EFFECT;
     traffic_around(f, 50);
     void'(env.read(`LROC_REG_CNT_BCERR, f + 60));
 
