@@ -221,6 +221,10 @@ class lroc_model;
   int                desync_end_hi   = 32'h3FFF_FFFF;
   bit                corrections_modelled = 1'b0;
   int                clear_met[int];
+  // busy_o and column stalls are not predicted; their counters are expected
+  // to stay 0 while neither can occur
+  bit                busy_possible  = 1'b0;
+  bit                stall_possible = 1'b0;
 
   // register reads
   lroc_reg_expect    reg_reads[$];
@@ -467,6 +471,32 @@ class lroc_model;
     complete_due(n);
     timeouts(n);
     start_drains(n);
+    note_busy(n);
+  endfunction
+
+  // Section 5.5, from the model's slots, which free later than the chip's.
+  function void note_busy(int n);
+    int used;
+    used = 0;
+    foreach (slots[tag]) if (slots[tag] != null) used++;
+    if (used >= `LROC_BUSY_SLOTS - 2 || slots[tag_counter] != null ||
+        slots[(tag_counter+1)%64] != null)
+      busy_possible = 1'b1;
+  endfunction
+
+  // A column can stall only when more hits wait for the builder than its
+  // end-of-column FIFO holds, less a margin.
+  function void note_stall();
+    int waiting[int];
+    foreach (emit_queue[k]) begin
+      if (emit_queue[k].received || emit_queue[k].state != `LROC_SLOT_READING) continue;
+      foreach (emit_queue[k].hits[j]) begin
+        int c;
+        c = emit_queue[k].hits[j].ccol;
+        waiting[c] = waiting.exists(c) ? waiting[c] + 1 : 1;
+        if (waiting[c] > `LROC_EOC_HIT_DEPTH - 32) stall_possible = 1'b1;
+      end
+    end
   endfunction
 
   // Windows completing by crossing n. The hits of crossing n - 1 are allocated
@@ -551,7 +581,8 @@ class lroc_model;
       if (!pix_rdata_known) r.mask = 16'hFE00;
     end else if (cnt.exists(address) && address < `LROC_REG_CNT_LOSS0 + n_col) begin
       cnt[address].range(n, r.lo, r.hi);
-      if (address == `LROC_REG_CNT_STALL || address == `LROC_REG_CNT_BUSY ||
+      if ((address == `LROC_REG_CNT_STALL && stall_possible) ||
+          (address == `LROC_REG_CNT_BUSY && busy_possible) ||
           (address == `LROC_REG_CNT_CORRECT && !corrections_modelled))
         r.mask = 0;
     end else if (address == `LROC_REG_STATUS) begin
@@ -743,6 +774,7 @@ class lroc_model;
       trig.drain_start = start;
       last_marker      = start + longest;
       trig.drain_end   = last_marker;
+      note_stall();
     end
   endfunction
 
