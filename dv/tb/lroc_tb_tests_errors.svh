@@ -536,7 +536,7 @@ class lroc_test_hit_cap extends lroc_error_test;
     h       = d + 2;
 
     // 60 region hits in one event, then a two-hit event one frame later
-    t = h + 20;
+    t = h + latency + 10;
     for (int k = 0; k < 60; k++) env.hit((k * 5) % (8 * n_col()), 3 + 3 * k, t - latency, 3);
     env.trigger(t);
     env.hit(1, 190, t + 4 - latency, 2);
