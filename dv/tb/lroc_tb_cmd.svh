@@ -96,6 +96,7 @@ endclass
 class lroc_controller;
   int             bit_offset   = 0;
   lroc_slot       plan[int];
+  int             slips[int];
 
   // own counts
   int             tag          = 0;
@@ -269,8 +270,10 @@ class lroc_controller;
   // ---------------------------------------------------------------------------
   // Emission: the four bits of one crossing, cmd_i[3] first
   // ---------------------------------------------------------------------------
+  // A slip of the clock recovery repeats bits of the line from a crossing on.
   function bit [3:0] emit(int crossing, ref lroc_sent_frame sent[$]);
     bit [3:0] bits;
+    if (slips.exists(crossing)) bit_offset += slips[crossing];
     for (int i = 0; i < 4; i++) begin
       int        b;
       int        slot;

@@ -6,8 +6,22 @@
 // Base: every counter of the register map read at the end
 // -----------------------------------------------------------------------------
 virtual class lroc_error_test extends lroc_test;
+  int must_release[$];
+
   function new(string name);
     super.new(name);
+  endfunction
+
+  // The stimulus is only good if these triggers do reach the chip.
+  virtual function void on_crossing(int n);
+    foreach (must_release[k]) begin
+      bit found;
+      if (must_release[k] + LROC_RELEASE_DELAY + 2 != n) continue;
+      found = 1'b0;
+      foreach (env.model.all_triggers[j]) if (env.model.all_triggers[j].t == must_release[k]) found = 1'b1;
+      if (!found)
+        lroc_report::error($sformatf("trigger for crossing %0d was not executed", must_release[k]));
+    end
   endfunction
 
   virtual function void end_reads(int from);
@@ -627,8 +641,45 @@ class lroc_test_lock_loss extends lroc_error_test;
     hit_trigger(10, 40, relock + 1 - latency, 2);
     hit_trigger(11, 44, relock + 12 - latency, 2);
     hit_trigger(12, 48, relock + 30 - latency, 2);
+    must_release = '{relock + 1, relock + 12, relock + 30};
     void'(env.read(`LROC_REG_CNT_FRAMES, relock + 50));
     void'(env.read(`LROC_REG_STATUS, relock + 70));
+  endfunction
+endclass
+
+// -----------------------------------------------------------------------------
+// Bit slip in the middle of a trigger frame
+// -----------------------------------------------------------------------------
+// Two bits of the line repeat in the third crossing of a trigger frame. The
+// frame and every later one are bad at the old alignment, so the decoder
+// unlocks after eight of them and locks again on four syncs at the new one.
+class lroc_test_lock_slip extends lroc_error_test;
+  function new();
+    super.new("lock_slip");
+    budget = 3000;
+  endfunction
+
+  virtual function void build();
+    int h;
+    int f;
+    int slot;
+    latency = 30;
+    h       = env.setup(latency);
+    for (int k = 0; k < 3; k++) hit_trigger(2 + k, 10 + 5 * k, h + 10 + 9 * k, 2);
+
+    slot = env.ctrl.find_free(h + 60, 20);
+    f    = env.ctrl.trigger_frame(4'b1111, env.ctrl.slot_first(slot));
+    for (int k = 0; k < 4; k++) indexed_hit(k, f + k - latency, 2);
+    env.ctrl.slips[f+2] = 2;
+
+    // after the slip the slots start half a crossing later; the first
+    // command follows four syncs after eight bad frames
+    f = env.ctrl.slot_first(slot + 24) + 1;
+    hit_trigger(10, 40, f + 1 - latency, 2);
+    hit_trigger(11, 44, f + 12 - latency, 2);
+    must_release = '{f + 1, f + 12};
+    void'(env.read(`LROC_REG_CNT_FRAMES, f + 30));
+    void'(env.read(`LROC_REG_STATUS, f + 50));
   endfunction
 endclass
 
@@ -731,6 +782,7 @@ class lroc_tests_errors;
       "flags_counters":          begin lroc_test_flags_counters t = new; return t; end
       "hit_cap":                 begin lroc_test_hit_cap t = new; return t; end
       "lock_loss":               begin lroc_test_lock_loss t = new; return t; end
+      "lock_slip":               begin lroc_test_lock_slip t = new; return t; end
       "reset_periphery_traffic": begin reset_test = new(1'b1, 1'b0); return reset_test; end
       "reset_matrix_traffic":    begin reset_test = new(1'b0, 1'b0); return reset_test; end
       "short_reset_periphery":   begin reset_test = new(1'b1, 1'b1); return reset_test; end
