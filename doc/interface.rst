@@ -572,8 +572,8 @@ and counts them as region losses, except an entry that expires in that crossing,
 being counted. A region hit allocated in the crossing of such a reload is lost and counted as well.
 A write to ``LATENCY`` frees every untagged entry in the matrix the same way and sets the gap flag as
 section 3.2 gives. The entry that expires in the crossing of that reload is the one that the old
-latency expires there. A stored hit keeps the latency it was stored with, so an entry at the end of its
-wait is not counted as lost, and every entry cut short by the new latency is.
+latency expires there. A hit stored before the write waits by the old latency, so the entry at the end
+of its wait is not counted as lost, while every entry that the write cuts short is.
 
 8.4 Pixel configuration access
 ------------------------------
@@ -598,8 +598,8 @@ zero. Every bit of the configuration registers 0x01 to 0x12 is stored three time
 three drives the logic and is written back into all three copies every ``clk_per`` cycle, and every
 cycle in which a register needed a correction is counted. An upset of one copy is therefore corrected
 in the next cycle and changes nothing else. When two copies of a bit are upset in one cycle, their
-value wins the vote: the register takes it from the next cycle on, and
-the cycle is counted as one correction.
+value wins the vote, and the register holds it from the next cycle on, written back into all three
+copies. That cycle is counted as one correction.
 
 9.2 Register map
 ----------------
