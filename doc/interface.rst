@@ -347,8 +347,10 @@ the event being drained. Reading events complete as usual. A Dropping slot compl
 The matrix drains one event at a time, in queue order. A drain starts when its slot is Requested and
 every column has finished the previous drain. It reaches the regions in the later of two crossings:
 the crossing after the event's last tag-bus word, and the second crossing after the crossing in which
-the last column wrote the previous event's end marker. Drops go first, and a drop that waits in that
-crossing delays the drain by one crossing. Each column grants one entry per crossing in priority
+the last column wrote the previous event's end marker. A read request that finds its window complete
+and no drain in progress starts the drain in the crossing it takes effect, so the drain reaches the
+regions in the next crossing. Drops go first, and a drop that waits in that crossing delays the drain
+by one crossing. Each column grants one entry per crossing in priority
 order: lowest region row first, then lowest region column, then lowest entry. When a column has no
 entry of the event left, it writes the event's end marker. A masked column stores no hits, drops its
 entries and answers every drain with the end marker alone.

@@ -762,6 +762,8 @@ class lroc_model;
       per_col.delete();
       start = trig.complete;
       if (last_marker + LROC_MARKER_GAP > start) start = last_marker + LROC_MARKER_GAP;
+      // a request that finds its window complete writes the drain at once
+      if (trig.queued_at + 1 > start) start = trig.queued_at + 1;
       foreach (trig.hits[k]) begin
         lroc_rhit rh;
         rh = trig.hits[k];

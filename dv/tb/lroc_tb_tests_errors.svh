@@ -298,6 +298,7 @@ class lroc_test_clear extends lroc_error_test;
   string   state_names[int];
   bit      handled[int];
   bit      long_event[int];
+  bit      companion[int];
 
   function new(bit request);
     super.new(request ? "clear_request" : "clear_auto");
@@ -333,6 +334,9 @@ class lroc_test_clear extends lroc_error_test;
       for (int j = 0; j < 30; j++) env.hit(2 * (j % 4) + 1, 6 * j + 2, b, 2);
       env.trigger(b + latency);
       long_event[b+latency] = 1'b1;
+      env.hit(8 * n_col() - 2, 100, b + 5, 2);
+      env.trigger(b + latency + 5);
+      companion[b+latency+5] = 1'b1;
     end
 
     // triggers in bursts, with clusters that make the drains long
@@ -387,9 +391,10 @@ class lroc_test_clear extends lroc_error_test;
           foreach (env.model.slots[other]) begin
             lroc_trigger next;
             next = env.model.slots[other];
-            if (next == null || next == trig || next.queued || next.t % 5 == 0) continue;
+            if (next == null || next == trig || next.queued || !companion.exists(next.t)) continue;
             if (next.state != `LROC_SLOT_TAGGED && next.state != `LROC_SLOT_PENDING) continue;
-            f = env.ctrl.command(`LROC_CODE_READ_REQ, tag, n + 1);
+            f = env.ctrl.slot_first(env.ctrl.find_free(n + 1, 3));
+            f = env.ctrl.command(`LROC_CODE_READ_REQ, tag, f);
             f = env.ctrl.command(`LROC_CODE_READ_REQ, other, f + 1);
             f = env.ctrl.command(`LROC_CODE_CLEAR, 0, f + 1);
             env.note(f + 20);
@@ -418,13 +423,15 @@ class lroc_test_clear extends lroc_error_test;
 
     // read requests in groups, so some wait behind a drain, for most
     // events; some are never asked for and time out
-    if (request && n < last_hit + latency + 40 && rng.chance(1, 24)) begin
+    if (request && n < last_hit + latency + 40 && rng.chance(1, 40)) begin
       int asked;
       asked = 0;
       foreach (env.model.slots[tag]) begin
         lroc_trigger trig;
         trig = env.model.slots[tag];
-        if (trig == null || trig.queued || trig.t % 5 == 0 || long_event.exists(trig.t)) continue;
+        if (trig == null || trig.queued || trig.t % 5 == 0 || long_event.exists(trig.t) ||
+            companion.exists(trig.t))
+          continue;
         if (trig.state != `LROC_SLOT_PENDING && trig.state != `LROC_SLOT_TAGGED) continue;
         if (asked < 3) void'(env.command(`LROC_CODE_READ_REQ, tag, n + 1));
         asked++;
