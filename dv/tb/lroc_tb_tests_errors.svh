@@ -674,19 +674,21 @@ class lroc_test_lock_slip extends lroc_error_test;
     h       = env.setup(latency);
     for (int k = 0; k < 3; k++) hit_trigger(2 + k, 10 + 5 * k, h + 10 + 9 * k, 2);
 
-    slot = env.ctrl.find_free(h + 60, 20);
+    slot = env.ctrl.find_free(h + 60, 40);
     f    = env.ctrl.trigger_frame(4'b1111, env.ctrl.slot_first(slot));
     for (int k = 0; k < 4; k++) indexed_hit(k, f + k - latency, 2);
     env.ctrl.slips[f+2] = 2;
 
-    // after the slip the slots start half a crossing later; the first
-    // command follows four syncs after eight bad frames
-    f = env.ctrl.slot_first(slot + 24) + 1;
+    // frames after the slip are planned at the new bit offset, well after
+    // the eight bad frames and four syncs that the relock takes
+    env.ctrl.bit_offset += 2;
+    f = env.ctrl.slot_first(slot + 40) + 1;
     hit_trigger(10, 40, f + 1 - latency, 2);
     hit_trigger(11, 44, f + 12 - latency, 2);
     must_release = '{f + 1, f + 12};
     void'(env.read(`LROC_REG_CNT_FRAMES, f + 30));
     void'(env.read(`LROC_REG_STATUS, f + 50));
+    env.ctrl.bit_offset -= 2;
   endfunction
 endclass
 
