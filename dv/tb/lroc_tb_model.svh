@@ -1081,6 +1081,8 @@ class lroc_model;
       regions[region].entry[e] = null;
       if (expiry == n + 1) continue;
       cnt[`LROC_REG_CNT_LOSS0+rh.ccol].add(n);
+      lroc_report::debug($sformatf("model: reload in %0d frees the hit of %0d in region %0d",
+                                   n + 1, rh.h, region));
     end
   endfunction
 

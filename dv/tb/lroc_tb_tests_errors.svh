@@ -699,6 +699,8 @@ class lroc_test_err_reset extends lroc_error_test;
   bit periphery;
   bit short_pulse;
 
+  int shift = 0;
+
   function new(bit periphery, bit short_pulse);
     super.new({short_pulse ? "short_reset_" : "reset_", periphery ? "periphery" : "matrix",
                short_pulse ? "" : "_traffic"});
@@ -715,6 +717,7 @@ class lroc_test_err_reset extends lroc_error_test;
     int d;
     latency = 30;
     h       = env.setup(latency);
+    void'($value$plusargs("RESET_SHIFT=%d", shift));
 
     // a trimmed pixel: kept by a periphery reset, reset by a matrix reset
     d = env.pixel_write(3, 20, 5 << 2, h);
@@ -730,7 +733,7 @@ class lroc_test_err_reset extends lroc_error_test;
     for (int k = 0; k < 4; k++) hit_trigger(8 * (k % n_col()) + 6, 150 + 4 * k, h + 40 + 5 * k, 2);
 
     // the reset lands while they drain, with its end crossing e on a frame start
-    e = env.ctrl.slot_first(env.ctrl.first_slot_from(h + latency + 14)) + 4;
+    e = env.ctrl.slot_first(env.ctrl.first_slot_from(h + latency + 14 + 4 * shift)) + 4;
     if (short_pulse) begin
       at = e - 2;
       env.short_reset(periphery, at);
@@ -748,10 +751,15 @@ class lroc_test_err_reset extends lroc_error_test;
       latency = `LROC_LATENCY_RESET;
       env.trigger(first);
       void'(env.bcr(first + 4));
-      d = env.write(`LROC_REG_LATENCY, 30, first + 8);
-      latency = 30;
+      // The new latency of 100 makes no stored hit expire near the write,
+      // which the latency-write tests cover.
+      d = env.write(`LROC_REG_LATENCY, 100, first + 8);
+      latency = 100;
       env.hit(5, 60, e - 1, 3);
       env.hit(6, 62, e, 3);
+      env.hit(8 * n_col() - 3, 70, e, 3);
+      env.hit(4, 72, e + 1, 3);
+      env.hit(8 * n_col() - 5, 74, e + 2, 3);
       hit_trigger(7, 64, d + 1, 3);
       hit_trigger(9, 66, d + 9, 3);
       for (int k = 0; k < 6; k++) hit_trigger(8 * (k % n_col()) + k, 2 + 6 * k, d + 20 + 4 * k, 2);
