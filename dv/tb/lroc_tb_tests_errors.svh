@@ -699,7 +699,8 @@ class lroc_test_err_reset extends lroc_error_test;
   bit periphery;
   bit short_pulse;
 
-  int shift = 0;
+  int shift    = 0;
+  int reset_at = -1;
 
   function new(bit periphery, bit short_pulse);
     super.new({short_pulse ? "short_reset_" : "reset_", periphery ? "periphery" : "matrix",
@@ -741,6 +742,7 @@ class lroc_test_err_reset extends lroc_error_test;
       at = e - 4;
       env.reset_pulse(periphery, at, at + 2);
     end
+    reset_at = at;
 
     if (periphery) begin
       // nothing planned reaches the decoder in reset; the first frame after
@@ -750,6 +752,7 @@ class lroc_test_err_reset extends lroc_error_test;
       if (first != e + 16) lroc_report::error($sformatf("first frame at %0d, not e + 16", first));
       latency = `LROC_LATENCY_RESET;
       env.trigger(first);
+      must_release.push_back(first);
       void'(env.bcr(first + 4));
       // The new latency of 100 makes no stored hit expire near the write,
       // which the latency-write tests cover.
@@ -773,9 +776,31 @@ class lroc_test_err_reset extends lroc_error_test;
       env.hit(7, 64, e + 4, 3);
       env.trigger(e + 4 + latency);
       env.trigger(e - LROC_RELEASE_DELAY);
+      must_release.push_back(e - LROC_RELEASE_DELAY);
       void'(env.read(`LROC_REG_ID, e - 8));
       for (int k = 0; k < 6; k++)
         hit_trigger(8 * (k % n_col()) + k, 2 + 6 * k, e + 20 + 4 * k, 2);
+    end
+  endfunction
+
+  // The reset must land while an event is being read and tagged hits wait.
+  virtual function void on_crossing(int n);
+    super.on_crossing(n);
+    if (n == reset_at - 1) begin
+      int reading;
+      int waiting;
+      reading = 0;
+      waiting = 0;
+      foreach (env.model.slots[tag]) begin
+        lroc_trigger trig;
+        trig = env.model.slots[tag];
+        if (trig == null || trig.hits.size() == 0) continue;
+        if (trig.state == `LROC_SLOT_READING && trig.drain_start <= n) reading++;
+        else if (trig.is_complete) waiting++;
+      end
+      if (reading == 0 || waiting == 0)
+        lroc_report::error($sformatf("reset lands with %0d events read and %0d waiting", reading,
+                                     waiting));
     end
   endfunction
 endclass
