@@ -45,7 +45,7 @@ virtual class lroc_error_test extends lroc_test;
 endclass
 
 // -----------------------------------------------------------------------------
-// BCR with triggers in flight, correct and at a wrong bunch count
+// BCR and ECR with triggers in flight, BCR correct and at a wrong bunch count
 // -----------------------------------------------------------------------------
 class lroc_test_bcr_inflight extends lroc_error_test;
   int orbit;
@@ -95,8 +95,14 @@ class lroc_test_bcr_inflight extends lroc_error_test;
     traffic_around(f, 50);
     void'(env.read(`LROC_REG_CNT_BCERR, f + 60));
 
+    // an ECR with triggers in flight: those released before F + 5 keep
+    // their counts
+    f = env.command(`LROC_CODE_ECR, 0, f + 80) - LROC_CMD_EFFECT;
+    traffic_around(f, 70);
+    void'(env.read(`LROC_REG_EVCNT_LO, f + 40));
+
     // a second wrong BCR with no trigger until well after it
-    f = env.bcr(f + 120) - LROC_CMD_EFFECT;
+    f = env.bcr(f + 80) - LROC_CMD_EFFECT;
     hit_trigger(5, 77, f + 40, 2);
     void'(env.read(`LROC_REG_BCNT, f + 150));
   endfunction
@@ -728,7 +734,7 @@ class lroc_test_err_reset extends lroc_error_test;
     // large events back to back, so at the reset tagged hits wait in the
     // regions and hit words wait in the end-of-column FIFOs
     for (int k = 0; k < 6; k++) begin
-      for (int j = 0; j < 30; j++) env.hit(8 * (j % n_col()) + (j % 7), 2 + 6 * j, h + 4 * k, 3);
+      for (int j = 0; j < 30; j++) env.hit(8 * (j % 2) + (j % 7), 2 + 6 * j, h + 4 * k, 3);
       env.trigger(h + 4 * k + latency);
     end
     for (int k = 0; k < 4; k++) hit_trigger(8 * (k % n_col()) + 6, 150 + 4 * k, h + 40 + 5 * k, 2);
