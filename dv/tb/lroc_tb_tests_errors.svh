@@ -36,7 +36,7 @@ virtual class lroc_error_test extends lroc_test;
     foreach (list[k]) from = env.read(list[k], from) + 17;
   endfunction
 
-  // hit of one pixel and its trigger, with the pixel picked from an index
+  // hit of one pixel picked from an index
   function void indexed_hit(int index, int h, int width = 2);
     int cols;
     cols = 8 * n_col();
