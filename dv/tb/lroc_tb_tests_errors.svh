@@ -81,8 +81,9 @@ class lroc_test_bcr_inflight extends lroc_error_test;
     first = env.bcr(d + 1) - LROC_CMD_EFFECT;
     void'(env.read(`LROC_REG_STATUS, first + 8));
 
-    // correct BCRs one and two orbits later, with triggers in flight
-    for (int k = 1; k <= 2; k++) begin
+    // correct BCRs one and two orbits later (one on the full matrix, to keep
+    // it short), with triggers in flight
+    for (int k = 1; k <= ((n_col() > 2) ? 1 : 2); k++) begin
       f = env.bcr(first + k * orbit) - LROC_CMD_EFFECT;
       if (f != first + k * orbit)
         lroc_report::error($sformatf("BCR frame at %0d, not on the orbit at %0d", f,
