@@ -543,6 +543,7 @@ endclass
 // Hit cap under traffic
 // -----------------------------------------------------------------------------
 class lroc_test_hit_cap extends lroc_error_test;
+  int          cap;
   lroc_trigger watched;
   int          watched_t = -1;
 
@@ -560,7 +561,9 @@ class lroc_test_hit_cap extends lroc_error_test;
     latency = 40;
     h       = env.setup(latency);
     rng     = new(env.sensor.rng.next());
-    d       = env.write(`LROC_REG_HIT_CAP, 6, h);
+    cap     = 6;
+    void'($value$plusargs("HIT_CAP=%d", cap));
+    d       = env.write(`LROC_REG_HIT_CAP, cap, h);
     h       = d + 2;
 
     // 60 region hits in one event, then a two-hit event one frame later
