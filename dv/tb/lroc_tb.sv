@@ -183,6 +183,10 @@ module lroc_tb;
   // ---------------------------------------------------------------------------
   // Upsets of stamp counters and voted register copies
   // ---------------------------------------------------------------------------
+  // One 16-bit mask serves registers of every width, so width warnings are
+  // waived for the upsets only.
+  // verilator lint_off WIDTHEXPAND
+  // verilator lint_off WIDTHTRUNC
   // Each upset is a force released half a clk_per cycle later, between clock
   // edges, so the flop keeps the upset value until its next edge.
   localparam string STAMP_PATH = "g_col[1].u_ccol.g_rrow[40].g_rcol[2]";
@@ -196,13 +200,19 @@ module lroc_tb;
     else upset_copies(upset);
   endtask
 
+  // The core column is a separately built block in Verilator, which allows
+  // no reference into it, so the stamp upset runs in the simulator only.
   task automatic upset_stamp(lroc_upset upset);
     if (lroc_geom::region(upset.pixel) != lroc_geom::region_of(1, 40, 2))
       lroc_report::error($sformatf("testbench upsets only the stamp of region %s", STAMP_PATH));
+`ifdef VERILATOR
+    lroc_report::error("stamp upsets need the event-driven simulator");
+`else
     stamp_value = dut.g_col[1].u_ccol.g_rrow[40].g_rcol[2].u_region.u_rbuf.stamp_reg + upset.delta;
     force dut.g_col[1].u_ccol.g_rrow[40].g_rcol[2].u_region.u_rbuf.stamp_reg = stamp_value;
     #1.25;
     release dut.g_col[1].u_ccol.g_rrow[40].g_rcol[2].u_region.u_rbuf.stamp_reg;
+`endif
   endtask
 
 `define LROC_TB_FLIP(UNIT, COPY, INDEX) \
@@ -260,6 +270,8 @@ module lroc_tb;
 
 `undef LROC_TB_FLIP_COPIES
 `undef LROC_TB_FLIP
+  // verilator lint_on WIDTHEXPAND
+  // verilator lint_on WIDTHTRUNC
 
   // ---------------------------------------------------------------------------
   // Front-end response to injection strobes
