@@ -122,7 +122,8 @@ class lroc_test_desync extends lroc_error_test;
   int sweeps;
 
   function new(int sweeps);
-    super.new((sweeps == 1) ? "desync" : "desync_resync");
+    super.new("desync");
+    if (sweeps > 1) name = "desync_resync";
     this.sweeps = sweeps;
     budget      = 4000 + 800 * sweeps;
   endfunction
@@ -308,7 +309,8 @@ class lroc_test_clear extends lroc_error_test;
   bit      companion[int];
 
   function new(bit request);
-    super.new(request ? "clear_request" : "clear_auto");
+    super.new("clear_auto");
+    if (request) name = "clear_request";
     this.request = request;
     budget       = 6000;
     state_names  = '{`LROC_SLOT_PENDING: "Pending", `LROC_SLOT_TAGGED: "Tagged",
@@ -713,8 +715,9 @@ class lroc_test_err_reset extends lroc_error_test;
   int reset_at = -1;
 
   function new(bit periphery, bit short_pulse);
-    super.new({short_pulse ? "short_reset_" : "reset_", periphery ? "periphery" : "matrix",
-               short_pulse ? "" : "_traffic"});
+    super.new("reset_matrix_traffic");
+    if (periphery) name = "reset_periphery_traffic";
+    if (short_pulse) name = periphery ? "short_reset_periphery" : "short_reset_matrix";
     this.periphery   = periphery;
     this.short_pulse = short_pulse;
     budget           = 3000;
