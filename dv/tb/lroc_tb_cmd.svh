@@ -64,6 +64,7 @@ class lroc_slot;
   int        write_part = -1;
   int        reg_addr   = -1;
   int        reg_data   = 0;
+  bit [15:0] corrupt    = 0;
 endclass
 
 // One trigger as sent by the controller
@@ -95,6 +96,7 @@ endclass
 class lroc_controller;
   int             bit_offset   = 0;
   lroc_slot       plan[int];
+  int             slips[int];
 
   // own counts
   int             tag          = 0;
@@ -273,9 +275,11 @@ class lroc_controller;
   // ---------------------------------------------------------------------------
   // Emission: the four bits of one crossing, cmd_i[3] first
   // ---------------------------------------------------------------------------
+  // A slip of the clock recovery repeats bits of the line from a crossing on.
   function bit [3:0] emit(int crossing, ref lroc_sent_frame sent[$]);
     bit [3:0] bits;
     count_injections_before(crossing);
+    if (slips.exists(crossing)) bit_offset += slips[crossing];
     for (int i = 0; i < 4; i++) begin
       int        b;
       int        slot;
@@ -352,9 +356,10 @@ class lroc_controller;
     end
   endfunction
 
+  // corrupt flips bits on the line after the frame is made
   function bit [15:0] frame_of(lroc_slot item);
-    if (item.raw) return item.raw_frame;
-    return lroc_frame::make(item.code, item.payload);
+    if (item.raw) return item.raw_frame ^ item.corrupt;
+    return lroc_frame::make(item.code, item.payload) ^ item.corrupt;
   endfunction
 
   // Decide the content of a slot when its first bit goes out.

@@ -46,6 +46,7 @@ class lroc_rhit;
   // hit crossing from which the entry is free again, once it is known
   int          free_lo  = 32'h3FFF_FFFF;
   int          free_hi  = 32'h3FFF_FFFF;
+  bit          entry_open = 1'b0;
 endclass
 
 class lroc_rhit_list;
@@ -68,6 +69,12 @@ class lroc_counter;
   function void add(int first, int last = -1);
     possible.push_back(first);
     certain.push_back(((last < 0) ? first : last) + LROC_COUNT_DELAY);
+  endfunction
+
+  // counted at most once, from a crossing on, when the test cannot tell
+  function void maybe(int first);
+    possible.push_back(first);
+    certain.push_back(32'h3FFF_FFFF);
   endfunction
 
   // A monitoring block can carry a value sampled before the clear, so the
@@ -134,6 +141,9 @@ class lroc_trigger;
   bit        [ 5:0] hflags_free = 0;
   int               complete    = -1;
   int               drain_start = -1;
+  int               drain_end   = -1;
+  int               dropped_at  = -1;
+  int               first_block = -1;
   bit               is_complete = 1'b0;
   bit               queued      = 1'b0;
   int               queued_at   = -1;
@@ -257,6 +267,20 @@ class lroc_model;
   int                hits_seen       = 0;
   int                hits_lost       = 0;
   int                hits_masked     = 0;
+
+  // desync (section 8.3): regions upset by the testbench, and the
+  // crossings where the desync status is set for sure or may be set
+  int                stamp_upset_at[int];
+  int                desync_may_from = 32'h3FFF_FFFF;
+  int                desync_sure_from = 32'h3FFF_FFFF;
+  int                desync_end_lo   = 32'h3FFF_FFFF;
+  int                desync_end_hi   = 32'h3FFF_FFFF;
+  bit                corrections_modelled = 1'b0;
+  int                clear_met[int];
+  // busy_o and column stalls are not predicted; their counters are expected
+  // to stay 0 while neither can occur
+  bit                busy_possible  = 1'b0;
+  bit                stall_possible = 1'b0;
 
   // register reads, and the crossings of reads that may find the queue full
   lroc_reg_expect    reg_reads[$];
@@ -532,6 +556,32 @@ class lroc_model;
     complete_due(n);
     timeouts(n);
     start_drains(n);
+    note_busy(n);
+  endfunction
+
+  // Section 5.5, from the model's slots, which free later than the chip's.
+  function void note_busy(int n);
+    int used;
+    used = 0;
+    foreach (slots[tag]) if (slots[tag] != null) used++;
+    if (used >= `LROC_BUSY_SLOTS - 2 || slots[tag_counter] != null ||
+        slots[(tag_counter+1)%64] != null)
+      busy_possible = 1'b1;
+  endfunction
+
+  // A column can stall only when more hits wait for the builder than its
+  // end-of-column FIFO holds, less a margin.
+  function void note_stall();
+    int waiting[int];
+    foreach (emit_queue[k]) begin
+      if (emit_queue[k].received || emit_queue[k].state != `LROC_SLOT_READING) continue;
+      foreach (emit_queue[k].hits[j]) begin
+        int c;
+        c = emit_queue[k].hits[j].ccol;
+        waiting[c] = waiting.exists(c) ? waiting[c] + 1 : 1;
+        if (waiting[c] > `LROC_EOC_HIT_DEPTH - 32) stall_possible = 1'b1;
+      end
+    end
   endfunction
 
   // Windows completing by crossing n. The hits of crossing n - 1 are allocated
@@ -561,6 +611,7 @@ class lroc_model;
         end
         orbit_written = 1'b0;
         bcr_crossing  = n - LROC_CMD_EFFECT;
+        stamps_reloaded(n);
       end
       "ecr": begin
         ecr_pending = 1'b1;
@@ -632,7 +683,7 @@ class lroc_model;
     end else if (cnt.exists(address) && address < `LROC_REG_CNT_LOSS0 + n_col) begin
       counter_expect(address, n, r.lo, r.hi, r.mask);
     end else if (address == `LROC_REG_STATUS) begin
-      status_expect(r.lo, r.mask);
+      status_expect(n, r.lo, r.mask);
       r.hi = r.lo;
     end else if (address == `LROC_REG_EVCNT_LO) begin
       r.lo = int'(event_counter & 16'hFFFF);
@@ -714,6 +765,11 @@ class lroc_model;
     bunch_error  = 1'b0;
     lost_pending = 1'b0;
     gap_flag(trig);
+    case (desync_status(n))
+      1:       trig.hflags[`LROC_HFLAG_DESYNC] = 1'b1;
+      2:       trig.hflags_free[`LROC_HFLAG_DESYNC] = 1'b1;
+      default: ;
+    endcase
     if (in_bx_reset) begin
       trig.mreset = 1'b1;
     end
@@ -789,9 +845,16 @@ class lroc_model;
   // Status and the monitoring sequence (sections 7.4 and 9.2)
   // ---------------------------------------------------------------------------
   // locked, no desync, stamps valid, BCRs checked after the first BCR
-  function void status_expect(output int value, output int mask);
+  // locked, stamps valid, BCRs checked after the first BCR, and the desync
+  // status where the model knows it
+  function void status_expect(int n, output int value, output int mask);
     value = orbit_written ? 16'h0009 : 16'h0019;
     mask  = 16'h001D;
+    case (desync_status(n))
+      1:       value[`LROC_ST_DESYNC] = 1'b1;
+      2:       mask[`LROC_ST_DESYNC] = 1'b0;
+      default: ;
+    endcase
   endfunction
 
   function int monitor_next(int address);
@@ -806,7 +869,9 @@ class lroc_model;
     hi   = 0;
     mask = 16'hFFFF;
     if (cnt.exists(address)) cnt[address].range(n, lo, hi);
-    if (address == `LROC_REG_CNT_STALL || address == `LROC_REG_CNT_CORRECT) mask = 0;
+    if ((address == `LROC_REG_CNT_STALL && stall_possible) ||
+        (address == `LROC_REG_CNT_CORRECT && !corrections_modelled))
+      mask = 0;
     if (address == `LROC_REG_CNT_BUSY) busy_count_range(n, lo, hi);
   endfunction
 
@@ -851,6 +916,12 @@ class lroc_model;
   // column, region row, region column, entry
   function void sort_hits(lroc_trigger trig);
     trig.hits.sort() with ((item.ccol << 24) | (item.rrow << 12) | (item.rcol << 4) | item.entry);
+    for (int k = 1; k < trig.hits.size(); k++)
+      if (trig.hits[k].region == trig.hits[k-1].region &&
+          (trig.hits[k].entry_open || trig.hits[k-1].entry_open))
+        lroc_report::model_undecided($sformatf(
+            "two hits of region %0d in the event of trigger %0d, one in an open entry",
+            trig.hits[k].region, trig.t));
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -872,6 +943,7 @@ class lroc_model;
       per_col.delete();
       start = trig.complete;
       if (last_marker + LROC_MARKER_GAP > start) start = last_marker + LROC_MARKER_GAP;
+      // a request that finds its window complete writes the drain at once
       if (trig.queued_at + 1 > start) start = trig.queued_at + 1;
       foreach (trig.hits[k]) begin
         lroc_rhit rh;
@@ -885,6 +957,8 @@ class lroc_model;
       trig.drain_start = start;
       trig.marker_at   = start + longest;
       last_marker      = start + longest;
+      trig.drain_end   = last_marker;
+      note_stall();
     end
   endfunction
 
@@ -931,8 +1005,9 @@ class lroc_model;
     foreach (due[k]) begin
       lroc_trigger trig;
       trig         = due[k];
-      trig.dropped = 1'b1;
-      trig.state   = `LROC_SLOT_DROPPING;
+      trig.dropped    = 1'b1;
+      trig.state      = `LROC_SLOT_DROPPING;
+      trig.dropped_at = n;
       trig.free_lo = first + 2;
       trig.free_hi = drop_written + 2;
       cnt[`LROC_REG_CNT_TIMEOUT].add(n);
@@ -945,11 +1020,21 @@ class lroc_model;
     end
   endfunction
 
+  // A drain that reaches the regions in n + 1 or later was written in n at the
+  // earliest, so the clear finds its slot Requested and frees it (section 5.4).
   function void clear(int n);
+    bit freed_reading;
+    freed_reading = 1'b0;
+    count_clear_states(n);
     foreach (slots[tag]) begin
       lroc_trigger trig;
       trig = slots[tag];
       if (trig == null) continue;
+      if (trig.state == `LROC_SLOT_READING && trig.drain_start > n) begin
+        trig.state    = `LROC_SLOT_REQUESTED;
+        freed_reading = 1'b1;
+      end
+      if (trig.state == `LROC_SLOT_PENDING) drop_tagged_part(n, trig);
       if (trig.state == `LROC_SLOT_PENDING || trig.state == `LROC_SLOT_TAGGED ||
           trig.state == `LROC_SLOT_REQUESTED) begin
         trig.dropped = 1'b1;
@@ -957,10 +1042,11 @@ class lroc_model;
         trig.cleared = 1'b1;
         trig.free_lo = n;
         trig.free_hi = n;
+        // dropped by the regions in n + 1, so free for hits of n (section 5.2)
         foreach (trig.hits[k]) begin
           trig.hits[k].dropped = 1'b1;
           trig.hits[k].free_lo = n;
-          trig.hits[k].free_hi = n + 2;
+          trig.hits[k].free_hi = n;
         end
         if (!trig.is_complete) trig.complete = -1;
         slots[tag] = null;
@@ -977,6 +1063,47 @@ class lroc_model;
     for (int k = 0; k < pending.size(); k++) if (pending[k].dropped) begin
       pending.delete(k);
       k--;
+    end
+
+    // the next drain follows the last one still running
+    if (freed_reading) begin
+      last_marker = -1000;
+      foreach (emit_queue[k])
+        if (!emit_queue[k].dropped && emit_queue[k].drain_end > last_marker)
+          last_marker = emit_queue[k].drain_end;
+    end
+  endfunction
+
+  // Slot states that a clear meets, for the tests' coverage
+  function void count_clear_states(int n);
+    foreach (slots[tag]) begin
+      int state;
+      if (slots[tag] == null) continue;
+      state = slots[tag].state;
+      if (state == `LROC_SLOT_READING && slots[tag].drain_start > n) state = `LROC_SLOT_REQUESTED;
+      clear_met[state] = clear_met.exists(state) ? clear_met[state] + 1 : 1;
+    end
+    foreach (all_triggers[k])
+      if (all_triggers[k].state == `LROC_SLOT_DROPPING && all_triggers[k].dropped_at == n - 1)
+        clear_met[`LROC_SLOT_DROPPING] = clear_met.exists(`LROC_SLOT_DROPPING) ?
+            clear_met[`LROC_SLOT_DROPPING] + 1 : 1;
+  endfunction
+
+  // Hits of an open window already tagged by its tag-bus words up to crossing
+  // n are dropped with the other tagged entries in n + 1.
+  function void drop_tagged_part(int n, lroc_trigger trig);
+    int start;
+    start = trig.t - trig.latency;
+    for (int k = 0; k < trig.weff && trig.t + LROC_TAGBUS_DELAY + k <= n; k++) begin
+      if (!by_crossing.exists(start + k)) continue;
+      foreach (by_crossing[start+k].items[j]) begin
+        lroc_rhit rh;
+        rh = by_crossing[start+k].items[j];
+        if (!rh.stored || rh.owner != null || rh.dropped || column_masked(rh.ccol)) continue;
+        rh.dropped = 1'b1;
+        rh.free_lo = n;
+        rh.free_hi = n;
+      end
     end
   endfunction
 
@@ -1031,33 +1158,52 @@ class lroc_model;
     foreach (by_region[region]) allocate(n, by_region[region]);
   endfunction
 
+  // An entry that may or may not be free ahead of every free entry leaves the
+  // hit's entry open. That is harmless while the region has room and the hit
+  // shares no event with another hit of its region, so the hit takes that
+  // entry in the model and is marked; otherwise the model cannot decide.
   function void allocate(int n, lroc_rhit rh);
     lroc_region_state state;
     int               first_free;
+    int               first_unsure;
     int               unsure;
     int               busy;
+    bit               open_entry;
     hits_seen++;
     if (in_bx_reset || in_per_reset || n < stamps_valid || n < latency_write) return;
     if (column_masked_for_hit(rh.ccol, n)) return;
     if (!regions.exists(rh.region)) regions[rh.region] = new;
-    state      = regions[rh.region];
-    first_free = -1;
-    unsure     = 0;
-    busy       = 0;
+    state        = regions[rh.region];
+    first_free   = -1;
+    first_unsure = -1;
+    unsure       = 0;
+    busy         = 0;
+    open_entry   = 1'b0;
     for (int e = 0; e < `LROC_ENTRIES; e++) begin
       int occ;
       occ = occupancy(state.entry[e], n);
       if (occ == LROC_OCC_FREE) begin
         state.entry[e] = null;
         if (first_free < 0) first_free = e;
-      end else if (occ == LROC_OCC_UNSURE) begin
-        unsure++;
-        if (first_free < 0) begin
-          lroc_report::model_undecided($sformatf(
-              "entry %0d of region %0d may or may not be free for the hit of %0d", e, rh.region, n));
-          first_free = -2;
-        end
-      end else busy++;
+      end else begin
+        if (state.entry[e].entry_open) open_entry = 1'b1;
+        if (occ == LROC_OCC_UNSURE) begin
+          unsure++;
+          if (first_free < 0 && first_unsure < 0) first_unsure = e;
+        end else busy++;
+      end
+    end
+    if (first_unsure >= 0 || (open_entry && busy + unsure >= 4)) begin
+      if (first_free < 0 || busy + unsure > 3) begin
+        lroc_report::model_undecided($sformatf(
+            "an entry of region %0d may or may not be free for the hit of %0d, with %0d busy and %0d unsure",
+            rh.region, n, busy, unsure));
+        return;
+      end
+      if (first_unsure >= 0) begin
+        first_free    = first_unsure;
+        rh.entry_open = 1'b1;
+      end
     end
     if (first_free == -1) begin
       hits_lost++;
@@ -1065,7 +1211,6 @@ class lroc_model;
       lroc_report::debug($sformatf("model: region %0d loses the hit of %0d", rh.region, n));
       return;
     end
-    if (first_free < 0) return;
     rh.entry = first_free;
     rh.stored = 1'b1;
     state.entry[first_free] = rh;
@@ -1116,35 +1261,85 @@ class lroc_model;
   endfunction
 
   // ---------------------------------------------------------------------------
-  // Latency write (section 8.3): untagged entries are freed and counted
+  // Stamp reloads (section 8.3): untagged entries are freed and counted
   // ---------------------------------------------------------------------------
-  // The write works like a stamp reload that reaches the regions in D + 1
-  // (sections 3.2 and 8.3). The hit of D - 1, allocated in that crossing, is
-  // lost and counted; every untagged entry still held is freed and counted,
-  // except one that expires in D + 1 by the new latency, which the regions
-  // use from then on. Hits of D and later are stored.
+  // A LATENCY write works like a stamp reload of every region that reaches the
+  // regions in D + 1 (sections 3.2 and 8.3). Hits of D and later are stored
+  // with the new latency.
   function void latency_changed(int n);
     latency_write = n;
-    foreach (regions[region]) begin
-      for (int e = 0; e < `LROC_ENTRIES; e++) begin
-        lroc_rhit rh;
-        int       expiry;
-        rh = regions[region].entry[e];
-        if (rh == null || rh.owner != null || rh.dropped) continue;
-        expiry = rh.h + rh.latency + LROC_TAGBUS_DELAY;
-        if (expiry <= n) begin
-          regions[region].entry[e] = null;
-          continue;
-        end
-        if (covered(rh) != 0 && rh.h < n - 1)
-          lroc_report::model_undecided("latency written while a trigger may select a stored hit");
-        rh.dropped = 1'b1;
-        rh.stored  = 1'b0;
+    foreach (regions[region]) reload_region(n, region);
+  endfunction
+
+  // Reload of a region whose stamp changes, in effect in n and reaching the
+  // regions in n + 1. Every untagged entry still held is freed and counted,
+  // the hit of n - 1 (allocated in n + 1) included, except the entry that
+  // expires in n + 1 by the latency it was stored with.
+  function void reload_region(int n, int region);
+    if (!regions.exists(region)) return;
+    for (int e = 0; e < `LROC_ENTRIES; e++) begin
+      lroc_rhit rh;
+      int       expiry;
+      rh = regions[region].entry[e];
+      if (rh == null || rh.owner != null || rh.dropped) continue;
+      expiry = rh.h + rh.latency + LROC_TAGBUS_DELAY;
+      if (expiry <= n) begin
         regions[region].entry[e] = null;
-        if (rh.h + latency() + LROC_TAGBUS_DELAY == n + 1) continue;
-        cnt[`LROC_REG_CNT_LOSS0+rh.ccol].add(n);
+        continue;
       end
+      if (covered(rh) != 0 && rh.h < n - 1)
+        lroc_report::model_undecided("stamps reloaded while a trigger may select a stored hit");
+      rh.dropped = 1'b1;
+      rh.stored  = 1'b0;
+      regions[region].entry[e] = null;
+      if (expiry == n + 1) continue;
+      cnt[`LROC_REG_CNT_LOSS0+rh.ccol].add(n);
+      lroc_report::debug($sformatf("model: reload in %0d frees the hit of %0d in region %0d",
+                                   n + 1, rh.h, region));
     end
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Desync (section 8.3)
+  // ---------------------------------------------------------------------------
+  // The testbench moved the stamp counter of one region in crossing n. The
+  // check order over the regions is free, so the mismatch is found somewhere
+  // within one sweep of every region, and a second check of the region may
+  // follow one sweep after the first.
+  function int stamp_sweep();
+    return n_col * `LROC_REGIONS * regs[`LROC_REG_DSY_INTERVAL] + LROC_COUNT_DELAY;
+  endfunction
+
+  function void stamp_upset(int n, int region);
+    stamp_upset_at[region] = n;
+    cnt[`LROC_REG_CNT_DESYNC].add(n, n + stamp_sweep());
+    if (n < desync_may_from || desync_end_hi < n) desync_may_from = n;
+    desync_sure_from = n + stamp_sweep();
+    desync_end_lo    = 32'h3FFF_FFFF;
+    desync_end_hi    = 32'h3FFF_FFFF;
+  endfunction
+
+  // Every reload brings the upset regions back in step. The desync status
+  // ends one effective latency after the reload reaches the regions.
+  function void stamps_reloaded(int n);
+    if (stamp_upset_at.size() == 0) return;
+    foreach (stamp_upset_at[region]) begin
+      int sweep;
+      sweep = stamp_sweep() - LROC_COUNT_DELAY;
+      for (int check = stamp_upset_at[region] + sweep; check < n; check += sweep)
+        cnt[`LROC_REG_CNT_DESYNC].maybe(check);
+      reload_region(n, region);
+    end
+    stamp_upset_at.delete();
+    desync_end_lo = n + 1 + latency() + `LROC_LAT_OFFSET - 2;
+    desync_end_hi = n + 1 + latency() + `LROC_LAT_OFFSET + 2;
+  endfunction
+
+  // 0 clear, 1 set, 2 either
+  function int desync_status(int n);
+    if (n < desync_may_from || n > desync_end_hi) return 0;
+    if (n >= desync_sure_from && n < desync_end_lo) return 1;
+    return 2;
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -1166,6 +1361,11 @@ class lroc_model;
     last_released = null;
     latency_write = -1000000;
     colmask_prev  = 0;
+    stamp_upset_at.delete();
+    desync_may_from  = 32'h3FFF_FFFF;
+    desync_sure_from = 32'h3FFF_FFFF;
+    desync_end_lo    = 32'h3FFF_FFFF;
+    desync_end_hi    = 32'h3FFF_FFFF;
     // events not yet received are lost without a trailer
     foreach (emit_queue[k]) if (!emit_queue[k].received) emit_queue[k].may_vanish = 1'b1;
     foreach (slots[k]) slots[k] = null;

@@ -159,6 +159,7 @@ class lroc_scoreboard;
     int trailer;
     int frame;
     bit idle;
+    trig.first_block = got.first_block_crossing;
     frame   = (trig.request_last > trig.frame_last) ? trig.request_last : trig.frame_last;
     first   = got.first_block_crossing - frame;
     trailer = got.trailer_crossing - frame;
@@ -249,7 +250,7 @@ class lroc_scoreboard;
   function void note_crossing(int n);
     int mask;
     recent_bunch[n] = model.bunch(n);
-    model.status_expect(recent_status[n], mask);
+    model.status_expect(n, recent_status[n], mask);
     if (recent_bunch.exists(n - 2 * mon_age_bound)) begin
       recent_bunch.delete(n - 2 * mon_age_bound);
       recent_status.delete(n - 2 * mon_age_bound);
@@ -296,7 +297,7 @@ class lroc_scoreboard;
       return;
     end
     if (block.crossing - sample > mon_age_max) mon_age_max = block.crossing - sample;
-    model.status_expect(status, status_mask);
+    model.status_expect(sample, status, status_mask);
     if ((block.status & status_mask) != (recent_status[sample] & status_mask))
       lroc_report::error($sformatf("monitoring block status %h, expected %h mask %h",
                                    block.status, recent_status[sample], status_mask));
