@@ -592,16 +592,18 @@ as 9.
 The periphery keeps a reference stamp that advances once per crossing and never jumps. The region
 stamps are reloaded from it on every BCR and after either reset. Every ``DSY_INTERVAL`` crossings the
 periphery reads one region stamp, stepping through all regions, and compares it with the reference.
-Each region is therefore checked once in every ``384 N_COL DSY_INTERVAL`` crossings, in an order that
-is not specified. A mismatch is counted and sets the desync status. The desync status ends one
+A check takes three crossings from request to answer, and a check that falls due while the previous one
+is open is skipped, so ``DSY_INTERVAL`` values of 1 and 2 give a check every third and every fourth
+crossing. Each region is therefore checked once in every ``384 N_COL`` checks, in an order that is not
+specified. A mismatch is counted and sets the desync status. The desync status ends one
 effective latency after the next reload. A header carries the desync status of the crossing in which
 its trigger is released. A reload that changes a region's stamp frees that region's untagged entries
 and counts them as region losses, except an entry that expires in that crossing, which is freed without
 being counted. A region hit allocated in the crossing of such a reload is lost and counted as well.
 A write to ``LATENCY`` frees every untagged entry in the matrix the same way and sets the gap flag as
-section 3.2 gives. The entry that expires in the crossing of that reload is the one that the old
-latency expires there. A hit stored before the write waits by the old latency, so the entry at the end
-of its wait is not counted as lost, while every entry that the write cuts short is.
+section 3.2 gives. The regions use the new latency from the crossing of that reload, so the entry
+freed there without being counted is the one that the new latency expires in that crossing, and an
+entry that the old latency would have expired then is counted as a loss.
 
 8.4 Pixel configuration access
 ------------------------------

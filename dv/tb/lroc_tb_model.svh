@@ -1268,14 +1268,14 @@ class lroc_model;
   // with the new latency.
   function void latency_changed(int n);
     latency_write = n;
-    foreach (regions[region]) reload_region(n, region);
+    foreach (regions[region]) reload_region(n, region, 1'b1);
   endfunction
 
   // Reload of a region whose stamp changes, in effect in n and reaching the
   // regions in n + 1. Every untagged entry still held is freed and counted,
   // the hit of n - 1 (allocated in n + 1) included, except the entry that
-  // expires in n + 1 by the latency it was stored with.
-  function void reload_region(int n, int region);
+  // expires in n + 1, by the new latency after a LATENCY write.
+  function void reload_region(int n, int region, bit latency_write = 1'b0);
     if (!regions.exists(region)) return;
     for (int e = 0; e < `LROC_ENTRIES; e++) begin
       lroc_rhit rh;
@@ -1292,6 +1292,8 @@ class lroc_model;
       rh.dropped = 1'b1;
       rh.stored  = 1'b0;
       regions[region].entry[e] = null;
+      // the regions expire by the new latency from the reload crossing on
+      if (latency_write) expiry = rh.h + latency() + LROC_TAGBUS_DELAY;
       if (expiry == n + 1) continue;
       cnt[`LROC_REG_CNT_LOSS0+rh.ccol].add(n);
       lroc_report::debug($sformatf("model: reload in %0d frees the hit of %0d in region %0d",
@@ -1307,7 +1309,12 @@ class lroc_model;
   // within one sweep of every region, and a second check of the region may
   // follow one sweep after the first.
   function int stamp_sweep();
-    return n_col * `LROC_REGIONS * regs[`LROC_REG_DSY_INTERVAL] + LROC_COUNT_DELAY;
+    int interval;
+    // a check takes three crossings, so intervals of 1 and 2 give 3 and 4
+    interval = regs[`LROC_REG_DSY_INTERVAL];
+    if (interval == 1) interval = 3;
+    if (interval == 2) interval = 4;
+    return n_col * `LROC_REGIONS * interval + LROC_COUNT_DELAY;
   endfunction
 
   function void stamp_upset(int n, int region);

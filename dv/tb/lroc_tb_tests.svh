@@ -516,10 +516,10 @@ class lroc_test_latency_write extends lroc_test;
     void'(env.read(`LROC_REG_CNT_LOSS0, d + 20));
     void'(env.read(`LROC_REG_CNT_LOSS0 + n_col() - 1, d + 40));
 
-    // second write, to 60: the entry that the old latency expires in d + 1
-    // (column 0) is freed without being counted, and one that expired by
-    // the old latency in d is gone; in the last column the entries that the
-    // new latency would expire in d + 1 and its neighbours are counted
+    // second write, to 60: in the last column the entry that the new latency
+    // expires in d + 1 is freed without being counted, one that expired by
+    // the old latency in d is gone, and the neighbours are counted; in
+    // column 0 the entry that the old latency would expire in d + 1 is counted
     d = env.write(`LROC_REG_LATENCY, 60, d + 140);
     env.hit(top_col, 40, d - 65, 1);
     env.hit(top_col - 2, 60, d - 64, 1);
