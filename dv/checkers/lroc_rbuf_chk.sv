@@ -35,19 +35,24 @@ module lroc_rbuf_chk (
   // ---------------------------------------------------------------------------
   // Check enable
   // ---------------------------------------------------------------------------
-  // The checks start after the first reset, because the reset reaches the
-  // region through a register that starts at a random value. The flag takes
-  // an initial value so that it is clear before the first edge.
+  // The checks start one crossing after the first reset, because the reset
+  // reaches the region through a register that starts at a random value. The
+  // disable condition is read after the edge's own updates, so a flag set by
+  // the reset of this edge would enable a check of the state sampled before
+  // it. The flags take an initial value so that they are clear before the
+  // first edge.
   /* verilator lint_off PROCASSINIT */
   logic reset_seen = 1'b0;
+  logic reset_done = 1'b0;
   logic check_off;
 
   always @(posedge clk_bx) begin
     if (rst) reset_seen <= 1'b1;
+    reset_done <= reset_seen;
   end
   /* verilator lint_on PROCASSINIT */
 
-  assign check_off = rst || !reset_seen;
+  assign check_off = rst || !reset_done;
 
   // ---------------------------------------------------------------------------
   // Decoded entries
