@@ -55,6 +55,26 @@ module lroc_ccol_chk (
   end
 
   // ---------------------------------------------------------------------------
+  // Check enable
+  // ---------------------------------------------------------------------------
+  // Registers start at random values, so the checks start one cycle after the
+  // first reset. The disable condition is read after the edge's own updates,
+  // which is why the flag is delayed once more. The flags take an initial
+  // value so that they are clear before the first edge.
+  /* verilator lint_off PROCASSINIT */
+  reg  reset_seen = 1'b0;
+  reg  reset_done = 1'b0;
+  /* verilator lint_on PROCASSINIT */
+  wire check_off;
+
+  always @(posedge clk_bx) begin
+    if (rst) reset_seen <= 1'b1;
+    reset_done <= reset_seen;
+  end
+
+  assign check_off = rst | ~reset_done;
+
+  // ---------------------------------------------------------------------------
   // Properties
   // ---------------------------------------------------------------------------
 `ifdef FORMAL
@@ -75,48 +95,48 @@ module lroc_ccol_chk (
   end
 `else
   a_one_grant :
-  assert property (@(posedge clk_bx) disable iff (rst) $onehot0(region_grant))
+  assert property (@(posedge clk_bx) disable iff (check_off) $onehot0(region_grant))
   else $error("more than one drain grant in a crossing");
 
   a_grant_requested :
-  assert property (@(posedge clk_bx) disable iff (rst)
+  assert property (@(posedge clk_bx) disable iff (check_off)
       (region_grant & ~region_req) == {`LROC_REGIONS{1'b0}})
   else $error("drain grant to a region without a request");
 
   a_grant_priority :
-  assert property (@(posedge clk_bx) disable iff (rst)
+  assert property (@(posedge clk_bx) disable iff (check_off)
       (region_grant == {`LROC_REGIONS{1'b0}}) ||
       ((region_req & (region_grant - 1'b1)) == {`LROC_REGIONS{1'b0}}))
   else $error("drain grant skipped a higher-priority request");
 
   a_grant_written :
-  assert property (@(posedge clk_bx) disable iff (rst)
+  assert property (@(posedge clk_bx) disable iff (check_off)
       (region_grant != {`LROC_REGIONS{1'b0}}) == hit_write)
   else $error("drain grant without a hit FIFO write, or a write without a grant");
 
   a_hit_in_drain :
-  assert property (@(posedge clk_bx) disable iff (rst) !m_hit_valid || busy_reg || op_drain)
+  assert property (@(posedge clk_bx) disable iff (check_off) !m_hit_valid || busy_reg || op_drain)
   else $error("hit word offered outside a drain");
 
   a_hit_or_marker :
-  assert property (@(posedge clk_bx) disable iff (rst) !(hit_write && mk_write))
+  assert property (@(posedge clk_bx) disable iff (check_off) !(hit_write && mk_write))
   else $error("hit word and end marker written in one crossing");
 
   a_no_hit_after_marker :
-  assert property (@(posedge clk_bx) disable iff (rst) !(hit_write && closed_reg && !op_drain))
+  assert property (@(posedge clk_bx) disable iff (check_off) !(hit_write && closed_reg && !op_drain))
   else $error("hit word written after the end marker of its drain");
 
   a_marker_hits :
-  assert property (@(posedge clk_bx) disable iff (rst)
+  assert property (@(posedge clk_bx) disable iff (check_off)
       !mk_write || (m_mk_data[`LROC_MK_HITS] == hits_now))
   else $error("end marker hit count differs from the hit words written");
 
   a_done_once :
-  assert property (@(posedge clk_bx) disable iff (rst) done == mk_write_reg)
+  assert property (@(posedge clk_bx) disable iff (check_off) done == mk_write_reg)
   else $error("done is not high exactly in the crossing after a marker");
 
   a_drain_idle :
-  assert property (@(posedge clk_bx) disable iff (rst) !(op_drain && busy_reg))
+  assert property (@(posedge clk_bx) disable iff (check_off) !(op_drain && busy_reg))
   else $error("drain op while a drain is active");
 `endif
 

@@ -62,6 +62,26 @@ module lroc_cfg_chk (
   end
 
   // ---------------------------------------------------------------------------
+  // Check enable
+  // ---------------------------------------------------------------------------
+  // Registers start at random values, so the checks start one cycle after the
+  // first reset. The disable condition is read after the edge's own updates,
+  // which is why the flag is delayed once more. The flags take an initial
+  // value so that they are clear before the first edge.
+  /* verilator lint_off PROCASSINIT */
+  reg  reset_seen = 1'b0;
+  reg  reset_done = 1'b0;
+  /* verilator lint_on PROCASSINIT */
+  wire check_off;
+
+  always @(posedge clk_per) begin
+    if (rst_per) reset_seen <= 1'b1;
+    reset_done <= reset_seen;
+  end
+
+  assign check_off = rst_per | ~reset_done;
+
+  // ---------------------------------------------------------------------------
   // Properties
   // ---------------------------------------------------------------------------
 `ifdef FORMAL
@@ -82,50 +102,50 @@ module lroc_cfg_chk (
   end
 `else
   a_rb_phase :
-  assert property (@(posedge clk_per) disable iff (rst_per) m_rb_valid |-> (bx_phase == PHASE_RB))
+  assert property (@(posedge clk_per) disable iff (check_off) m_rb_valid |-> (bx_phase == PHASE_RB))
   else $error("register block request outside its phase");
 
   a_rb_width :
-  assert property (@(posedge clk_per) disable iff (rst_per) !(m_rb_valid && rb_reg))
+  assert property (@(posedge clk_per) disable iff (check_off) !(m_rb_valid && rb_reg))
   else $error("register block request longer than one cycle");
 
   a_rsp_phase :
-  assert property (@(posedge clk_per) disable iff (rst_per) m_stamp_rsp_valid |-> (bx_phase == PHASE_RSP))
+  assert property (@(posedge clk_per) disable iff (check_off) m_stamp_rsp_valid |-> (bx_phase == PHASE_RSP))
   else $error("stamp answer outside its phase");
 
   a_rsp_width :
-  assert property (@(posedge clk_per) disable iff (rst_per) !(m_stamp_rsp_valid && rsp_reg))
+  assert property (@(posedge clk_per) disable iff (check_off) !(m_stamp_rsp_valid && rsp_reg))
   else $error("stamp answer longer than one cycle");
 
   a_stamp_ready :
-  assert property (@(posedge clk_per) disable iff (rst_per)
+  assert property (@(posedge clk_per) disable iff (check_off)
       s_stamp_req_ready |-> (bx_phase == `LROC_PHASE_CW) && !pix_go)
   else $error("stamp check taken outside the control word phase or beside a pixel access");
 
   a_cw_hold :
-  assert property (@(posedge clk_per) disable iff (rst_per)
+  assert property (@(posedge clk_per) disable iff (check_off)
       run_reg && (cw_cfg != cw_cfg_reg) |-> (phase_reg == `LROC_PHASE_CW))
   else $error("configuration fields of the control word changed outside phase 8");
 
   a_cw_op :
-  assert property (@(posedge clk_per) disable iff (rst_per) cw_op <= `LROC_CFG_RD_STAMP)
+  assert property (@(posedge clk_per) disable iff (check_off) cw_op <= `LROC_CFG_RD_STAMP)
   else $error("unknown configuration access in the control word");
 
   a_mon_forward :
-  assert property (@(posedge clk_per) disable iff (rst_per)
+  assert property (@(posedge clk_per) disable iff (check_off)
       m_mon_wr_valid || m_mon_rd_valid |-> (m_mon_addr > `LROC_REG_CFG_LAST))
   else $error("configuration address forwarded to monitoring");
 
   a_latency_eff :
-  assert property (@(posedge clk_per) disable iff (rst_per) cfg_latency_eff == cfg_latency + LAT_OFFSET)
+  assert property (@(posedge clk_per) disable iff (check_off) cfg_latency_eff == cfg_latency + LAT_OFFSET)
   else $error("effective latency is not the latency plus the fixed offset");
 
   a_correction :
-  assert property (@(posedge clk_per) disable iff (rst_per) run_reg |-> (correction == corrected_reg))
+  assert property (@(posedge clk_per) disable iff (check_off) run_reg |-> (correction == corrected_reg))
   else $error("correction pulse does not follow the register votes");
 
   a_pix_rdata :
-  assert property (@(posedge clk_per) disable iff (rst_per)
+  assert property (@(posedge clk_per) disable iff (check_off)
       run_reg && (pix_rdata != pix_rdata_reg) |-> (phase_reg == 4'd0))
   else $error("PIX_RDATA changed outside the capture cycle");
 `endif

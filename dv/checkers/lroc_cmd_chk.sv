@@ -63,6 +63,26 @@ module lroc_cmd_chk (
   end
 
   // ---------------------------------------------------------------------------
+  // Check enable
+  // ---------------------------------------------------------------------------
+  // Registers start at random values, so the checks start one cycle after the
+  // first reset. The disable condition is read after the edge's own updates,
+  // which is why the flag is delayed once more. The flags take an initial
+  // value so that they are clear before the first edge.
+  /* verilator lint_off PROCASSINIT */
+  reg  reset_seen = 1'b0;
+  reg  reset_done = 1'b0;
+  /* verilator lint_on PROCASSINIT */
+  wire check_off;
+
+  always @(posedge clk_per) begin
+    if (rst_per) reset_seen <= 1'b1;
+    reset_done <= reset_seen;
+  end
+
+  assign check_off = rst_per | ~reset_done;
+
+  // ---------------------------------------------------------------------------
   // Properties
   // ---------------------------------------------------------------------------
 `ifdef FORMAL
@@ -83,45 +103,45 @@ module lroc_cmd_chk (
   end
 `else
   a_cmd_phase :
-  assert property (@(posedge clk_per) disable iff (rst_per) any_pulse |-> (bx_phase == `LROC_PHASE_CMD))
+  assert property (@(posedge clk_per) disable iff (check_off) any_pulse |-> (bx_phase == `LROC_PHASE_CMD))
   else $error("command pulse outside the command phase");
 
   a_cmd_one :
-  assert property (@(posedge clk_per) disable iff (rst_per) $onehot0(pulses))
+  assert property (@(posedge clk_per) disable iff (check_off) $onehot0(pulses))
   else $error("two command pulses in one cycle");
 
   a_cmd_width :
-  assert property (@(posedge clk_per) disable iff (rst_per) (pulses & pulses_reg) == 8'd0)
+  assert property (@(posedge clk_per) disable iff (check_off) (pulses & pulses_reg) == 8'd0)
   else $error("command pulse longer than one cycle");
 
   a_cmd_locked :
-  assert property (@(posedge clk_per) disable iff (rst_per) any_pulse |-> locked)
+  assert property (@(posedge clk_per) disable iff (check_off) any_pulse |-> locked)
   else $error("command executed while unlocked");
 
   a_one_trigger :
-  assert property (@(posedge clk_per) disable iff (rst_per) !(m_trig_valid && trig_seen_reg))
+  assert property (@(posedge clk_per) disable iff (check_off) !(m_trig_valid && trig_seen_reg))
   else $error("second trigger in one crossing");
 
   a_bad_phase :
-  assert property (@(posedge clk_per) disable iff (rst_per)
+  assert property (@(posedge clk_per) disable iff (check_off)
       bad_frame |-> (bx_phase == `LROC_PHASE_CMD) || (bx_phase == PHASE_BAD_2) || (bx_phase == PHASE_BAD_3))
   else $error("dropped-frame pulse in a wrong phase");
 
   a_bad_width :
-  assert property (@(posedge clk_per) disable iff (rst_per) !(bad_frame && bad_reg))
+  assert property (@(posedge clk_per) disable iff (check_off) !(bad_frame && bad_reg))
   else $error("dropped-frame pulse longer than one cycle");
 
   a_bad_order :
-  assert property (@(posedge clk_per) disable iff (rst_per)
+  assert property (@(posedge clk_per) disable iff (check_off)
       bad_frame && (bx_phase != `LROC_PHASE_CMD) |-> bad_2_reg)
   else $error("later dropped-frame pulse without the earlier one");
 
   a_wr_state :
-  assert property (@(posedge clk_per) disable iff (rst_per) wr_state != 2'd3)
+  assert property (@(posedge clk_per) disable iff (check_off) wr_state != 2'd3)
   else $error("register write state out of range");
 
   a_search_idle :
-  assert property (@(posedge clk_per) disable iff (rst_per)
+  assert property (@(posedge clk_per) disable iff (check_off)
       (bx_phase == `LROC_PHASE_CMD) && locked && locked_cmd_reg |-> (ring == 32'd0))
   else $error("alignment search still counting while locked");
 `endif

@@ -58,6 +58,35 @@ module lroc_eoc_chk (
   end
 
   // ---------------------------------------------------------------------------
+  // Check enable
+  // ---------------------------------------------------------------------------
+  // Registers start at random values, so the checks of each clock start one
+  // cycle after its first reset. The disable condition is read after the
+  // edge's own updates, which is why the flags are delayed once more. The
+  // flags take an initial value so that they are clear before the first edge.
+  /* verilator lint_off PROCASSINIT */
+  reg  per_reset_seen = 1'b0;
+  reg  per_reset_done = 1'b0;
+  reg  bx_reset_seen = 1'b0;
+  reg  bx_reset_done = 1'b0;
+  /* verilator lint_on PROCASSINIT */
+  wire per_check_off;
+  wire bx_check_off;
+
+  always @(posedge clk_per) begin
+    if (in_reset) per_reset_seen <= 1'b1;
+    per_reset_done <= per_reset_seen;
+  end
+
+  always @(posedge clk_bx) begin
+    if (rst_any_bx) bx_reset_seen <= 1'b1;
+    bx_reset_done <= bx_reset_seen;
+  end
+
+  assign per_check_off = in_reset | ~per_reset_done;
+  assign bx_check_off  = rst_any_bx | ~bx_reset_done;
+
+  // ---------------------------------------------------------------------------
   // Properties
   // ---------------------------------------------------------------------------
   // A level above the depth means an overflow, or an underflow that carried
@@ -82,34 +111,35 @@ module lroc_eoc_chk (
   end
 `else
   a_hit_level :
-  assert property (@(posedge clk_per) disable iff (in_reset) hit_level <= HIT_DEPTH)
+  assert property (@(posedge clk_per) disable iff (per_check_off) hit_level <= HIT_DEPTH)
   else $error("hit FIFO overflow or underflow");
 
   a_mk_level :
-  assert property (@(posedge clk_per) disable iff (in_reset) mk_level <= MK_DEPTH)
+  assert property (@(posedge clk_per) disable iff (per_check_off) mk_level <= MK_DEPTH)
   else $error("marker queue overflow or underflow");
 
   a_hit_hold :
-  assert property (@(posedge clk_per) disable iff (in_reset)
+  assert property (@(posedge clk_per) disable iff (per_check_off)
       !hit_hold_reg || (m_hit_valid && (m_hit_data == hit_data_reg)))
   else $error("hit head word changed or vanished before it was taken");
 
   a_mk_hold :
-  assert property (@(posedge clk_per) disable iff (in_reset)
+  assert property (@(posedge clk_per) disable iff (per_check_off)
       !mk_hold_reg || (m_mk_valid && (m_mk_data == mk_data_reg)))
   else $error("marker head changed or vanished before it was taken");
 
   a_empty_in_reset :
-  assert property (@(posedge clk_per) !in_reset || (!m_hit_valid && !m_mk_valid))
+  assert property (@(posedge clk_per) disable iff (!per_reset_done)
+      !in_reset || (!m_hit_valid && !m_mk_valid))
   else $error("read side not empty during a reset");
 
   a_hit_write_room :
-  assert property (@(posedge clk_bx) disable iff (rst_any_bx)
+  assert property (@(posedge clk_bx) disable iff (bx_check_off)
       !(s_hit_valid && s_hit_ready) || (hit_level < HIT_DEPTH))
   else $error("hit word accepted by a full FIFO");
 
   a_mk_write_room :
-  assert property (@(posedge clk_bx) disable iff (rst_any_bx)
+  assert property (@(posedge clk_bx) disable iff (bx_check_off)
       !(s_mk_valid && s_mk_ready) || (mk_level < MK_DEPTH))
   else $error("marker accepted by a full queue");
 `endif

@@ -32,7 +32,8 @@ module lroc_evb_chk #(
 );
 
   localparam REC_W = 51;
-  localparam [5:0] LAST_START = `LROC_BLOCK_W - `LROC_REC_MIN_ROOM;
+  localparam integer LAST_START_N = `LROC_BLOCK_W - `LROC_REC_MIN_ROOM;
+  localparam [5:0] LAST_START = LAST_START_N[5:0];
   localparam HEADER_TAG_MSB = REC_W - 1 - 2 - `LROC_HEADER_EVCNT_W - `LROC_BCNT_W;
   localparam TRAILER_TAG_MSB = REC_W - 1 - 4;
 
@@ -104,6 +105,26 @@ module lroc_evb_chk #(
   endgenerate
 
   // ---------------------------------------------------------------------------
+  // Check enable
+  // ---------------------------------------------------------------------------
+  // Registers start at random values, so the checks start one cycle after the
+  // first reset. The disable condition is read after the edge's own updates,
+  // which is why the flag is delayed once more. The flags take an initial
+  // value so that they are clear before the first edge.
+  /* verilator lint_off PROCASSINIT */
+  reg  reset_seen = 1'b0;
+  reg  reset_done = 1'b0;
+  /* verilator lint_on PROCASSINIT */
+  wire check_off;
+
+  always @(posedge clk_per) begin
+    if (rst_per) reset_seen <= 1'b1;
+    reset_done <= reset_seen;
+  end
+
+  assign check_off = rst_per | ~reset_done;
+
+  // ---------------------------------------------------------------------------
   // Properties
   // ---------------------------------------------------------------------------
   // The descriptor and the column heads come from other units, so the formal
@@ -128,61 +149,61 @@ module lroc_evb_chk #(
   end
 `else
   a_ev_hold :
-  assert property (@(posedge clk_per) disable iff (rst_per)
+  assert property (@(posedge clk_per) disable iff (check_off)
       !ev_hold_reg || (s_ev_valid && (s_ev_desc == ev_desc_reg)))
   else $error("event descriptor withdrawn or changed before it was taken");
 
   a_hit_hold :
-  assert property (@(posedge clk_per) disable iff (rst_per) &hit_hold_ok)
+  assert property (@(posedge clk_per) disable iff (check_off) &hit_hold_ok)
   else $error("column hit head changed before it was taken");
 
   a_mk_hold :
-  assert property (@(posedge clk_per) disable iff (rst_per) &mk_hold_ok)
+  assert property (@(posedge clk_per) disable iff (check_off) &mk_hold_ok)
   else $error("column marker head changed before it was taken");
 
   a_block_hold :
-  assert property (@(posedge clk_per) disable iff (rst_per)
+  assert property (@(posedge clk_per) disable iff (check_off)
       !block_hold_reg || (m_block_valid && (m_block_data == block_data_reg)))
   else $error("data block withdrawn or changed before it was taken");
 
   a_hit_pop_valid :
-  assert property (@(posedge clk_per) disable iff (rst_per)
+  assert property (@(posedge clk_per) disable iff (check_off)
       (s_hit_ready & ~s_hit_valid) == {N_COL{1'b0}})
   else $error("hit pop without a hit");
 
   a_mk_pop_valid :
-  assert property (@(posedge clk_per) disable iff (rst_per)
+  assert property (@(posedge clk_per) disable iff (check_off)
       (s_mk_ready & ~s_mk_valid) == {N_COL{1'b0}})
   else $error("marker pop without a marker");
 
   a_item_room :
-  assert property (@(posedge clk_per) disable iff (rst_per) !item_valid || item_ready)
+  assert property (@(posedge clk_per) disable iff (check_off) !item_valid || item_ready)
   else $error("record pushed into a full item queue");
 
   a_block_room :
-  assert property (@(posedge clk_per) disable iff (rst_per) !block_valid || block_ready)
+  assert property (@(posedge clk_per) disable iff (check_off) !block_valid || block_ready)
   else $error("block pushed into a full block queue");
 
   a_one_event :
-  assert property (@(posedge clk_per) disable iff (rst_per) !(ev_accept && in_flight_reg))
+  assert property (@(posedge clk_per) disable iff (check_off) !(ev_accept && in_flight_reg))
   else $error("event taken before the previous trailer was written");
 
   a_header_order :
-  assert property (@(posedge clk_per) disable iff (rst_per)
+  assert property (@(posedge clk_per) disable iff (check_off)
       !pack_header || (in_flight_reg && (header_tag == tag_reg)))
   else $error("header does not belong to the event taken last");
 
   a_trailer_order :
-  assert property (@(posedge clk_per) disable iff (rst_per)
+  assert property (@(posedge clk_per) disable iff (check_off)
       !(pack_accept && pack_trailer) || (in_flight_reg && (trailer_tag == tag_reg)))
   else $error("trailer does not belong to the event taken last");
 
   a_done_in_flight :
-  assert property (@(posedge clk_per) disable iff (rst_per) !m_ev_done || in_flight_reg)
+  assert property (@(posedge clk_per) disable iff (check_off) !m_ev_done || in_flight_reg)
   else $error("event done without an event");
 
   a_record_room :
-  assert property (@(posedge clk_per) disable iff (rst_per)
+  assert property (@(posedge clk_per) disable iff (check_off)
       !pack_accept || (pack_pos <= LAST_START))
   else $error("record started with fewer than four bits left in the block");
 `endif

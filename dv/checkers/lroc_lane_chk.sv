@@ -81,6 +81,26 @@ module lroc_lane_chk (
   end
 
   // ---------------------------------------------------------------------------
+  // Check enable
+  // ---------------------------------------------------------------------------
+  // Registers start at random values, so the checks start one cycle after the
+  // first reset. The disable condition is read after the edge's own updates,
+  // which is why the flag is delayed once more. The flags take an initial
+  // value so that they are clear before the first edge.
+  /* verilator lint_off PROCASSINIT */
+  reg  reset_seen = 1'b0;
+  reg  reset_done = 1'b0;
+  /* verilator lint_on PROCASSINIT */
+  wire check_off;
+
+  always @(posedge clk_per) begin
+    if (rst_per) reset_seen <= 1'b1;
+    reset_done <= reset_seen;
+  end
+
+  assign check_off = rst_per | ~reset_done;
+
+  // ---------------------------------------------------------------------------
   // Properties
   // ---------------------------------------------------------------------------
   // The block sources are other units, so the formal run takes their
@@ -103,44 +123,44 @@ module lroc_lane_chk (
   end
 `else
   a_data_hold :
-  assert property (@(posedge clk_per) disable iff (rst_per)
+  assert property (@(posedge clk_per) disable iff (check_off)
       !data_hold_reg || (s_data_valid && (s_data_block == data_block_reg)))
   else $error("data block withdrawn or changed before it was taken");
 
   a_svc_hold :
-  assert property (@(posedge clk_per) disable iff (rst_per)
+  assert property (@(posedge clk_per) disable iff (check_off)
       !svc_hold_reg || (s_svc_valid && (s_svc_block == svc_block_reg)))
   else $error("service block withdrawn or changed before it was taken");
 
   a_fifo_level :
-  assert property (@(posedge clk_per) disable iff (rst_per) fifo_level <= FIFO_DEPTH)
+  assert property (@(posedge clk_per) disable iff (check_off) fifo_level <= FIFO_DEPTH)
   else $error("lane block FIFO overflow");
 
   a_svc_at_pick :
-  assert property (@(posedge clk_per) disable iff (rst_per) !svc_taken || pick)
+  assert property (@(posedge clk_per) disable iff (check_off) !svc_taken || pick)
   else $error("service block taken outside a block slot");
 
   a_svc_share :
-  assert property (@(posedge clk_per) disable iff (rst_per)
+  assert property (@(posedge clk_per) disable iff (check_off)
       !svc_taken || (hist_reg == {HIST_W{1'b0}}))
   else $error("two service blocks within eight blocks");
 
   a_sync_header :
-  assert property (@(posedge clk_per) disable iff (rst_per)
+  assert property (@(posedge clk_per) disable iff (check_off)
       !frame_valid || (frame_sync == `LROC_SYNC_DATA) || (frame_sync == `LROC_SYNC_CTRL))
   else $error("sync header neither 01 nor 10");
 
   a_word_at_edge :
-  assert property (@(posedge clk_per) disable iff (rst_per) edge_reg || (lane_o == lane_reg))
+  assert property (@(posedge clk_per) disable iff (check_off) edge_reg || (lane_o == lane_reg))
   else $error("lane word changed inside a crossing");
 
   a_word_off :
-  assert property (@(posedge clk_per) disable iff (rst_per)
+  assert property (@(posedge clk_per) disable iff (check_off)
       on_reg || (lane_o == {`LROC_LANE_W{1'b0}}))
   else $error("lane switched off but word not zero");
 
   a_stream_continuous :
-  assert property (@(posedge clk_per) disable iff (rst_per)
+  assert property (@(posedge clk_per) disable iff (check_off)
       !(started_reg && lane_enable && word_edge) || (fill >= WORD_BITS))
   else $error("gearbox ran dry in a running stream");
 

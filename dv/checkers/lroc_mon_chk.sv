@@ -33,6 +33,8 @@ module lroc_mon_chk #(
   localparam CNT_W = `LROC_CNT_W;
   localparam COUNTERS = 12 + N_COL;
   localparam REGION_W = `LROC_CCOL_W + `LROC_RROW_W + `LROC_RCOL_W;
+  localparam integer CCOL_COUNT_N = N_COL;
+  localparam [`LROC_CCOL_W:0] CCOL_COUNT = CCOL_COUNT_N[`LROC_CCOL_W:0];
   localparam RL_VALID = 0;
   localparam RL_FLUSH = `LROC_CW_RELOAD_FLUSH - `LROC_CW_RELOAD;
   localparam [`LROC_PHASE_W-1:0] PHASE_BC_ERR = `LROC_PHASE_CMD + 4'd1;
@@ -119,6 +121,26 @@ module lroc_mon_chk #(
   endfunction
 
   // ---------------------------------------------------------------------------
+  // Check enable
+  // ---------------------------------------------------------------------------
+  // Registers start at random values, so the checks start one cycle after the
+  // first reset. The disable condition is read after the edge's own updates,
+  // which is why the flag is delayed once more. The flags take an initial
+  // value so that they are clear before the first edge.
+  /* verilator lint_off PROCASSINIT */
+  reg  reset_seen = 1'b0;
+  reg  reset_done = 1'b0;
+  /* verilator lint_on PROCASSINIT */
+  wire check_off;
+
+  always @(posedge clk_per) begin
+    if (rst_per) reset_seen <= 1'b1;
+    reset_done <= reset_seen;
+  end
+
+  assign check_off = rst_per | ~reset_done;
+
+  // ---------------------------------------------------------------------------
   // Properties
   // ---------------------------------------------------------------------------
   // Either reset clears the reload fields at once, which the column ignores
@@ -128,7 +150,7 @@ module lroc_mon_chk #(
     if (!rst_per) begin
       assert (!svc_wait_reg || (m_svc_valid && (m_svc_block == svc_block_reg)));
       assert (!req_wait_reg || (m_stamp_req_valid && (m_stamp_req_region == req_region_reg)));
-      assert (!m_stamp_req_valid || ((req_ccol < N_COL) && (req_rrow < `LROC_RROWS)));
+      assert (!m_stamp_req_valid || (({1'b0, req_ccol} < CCOL_COUNT) && (req_rrow < `LROC_RROWS)));
       assert (!bc_err || (bx_phase == PHASE_BC_ERR));
       assert (!(bc_err && bc_err_reg));
       assert (!inj_trig || (bx_phase == `LROC_PHASE_CMD));
@@ -144,69 +166,69 @@ module lroc_mon_chk #(
   end
 `else
   a_svc_hold :
-  assert property (@(posedge clk_per) disable iff (rst_per)
+  assert property (@(posedge clk_per) disable iff (check_off)
       m_svc_valid && !m_svc_ready |=> m_svc_valid && $stable(
       m_svc_block
   ))
   else $error("service block withdrawn or changed before it was taken");
 
   a_req_hold :
-  assert property (@(posedge clk_per) disable iff (rst_per)
+  assert property (@(posedge clk_per) disable iff (check_off)
       m_stamp_req_valid && !m_stamp_req_ready |=> m_stamp_req_valid && $stable(
       m_stamp_req_region
   ))
   else $error("stamp check request withdrawn or changed before it was taken");
 
   a_req_range :
-  assert property (@(posedge clk_per) disable iff (rst_per)
-      m_stamp_req_valid |-> (req_ccol < N_COL) && (req_rrow < `LROC_RROWS))
+  assert property (@(posedge clk_per) disable iff (check_off)
+      m_stamp_req_valid |-> ({1'b0, req_ccol} < CCOL_COUNT) && (req_rrow < `LROC_RROWS))
   else $error("stamp check of a region that does not exist");
 
   a_bc_err_phase :
-  assert property (@(posedge clk_per) disable iff (rst_per) bc_err |-> (bx_phase == PHASE_BC_ERR))
+  assert property (@(posedge clk_per) disable iff (check_off) bc_err |-> (bx_phase == PHASE_BC_ERR))
   else $error("bunch error pulse outside its phase");
 
   a_bc_err_width :
-  assert property (@(posedge clk_per) disable iff (rst_per) bc_err |=> !bc_err)
+  assert property (@(posedge clk_per) disable iff (check_off) bc_err |=> !bc_err)
   else $error("bunch error pulse longer than one cycle");
 
   a_inj_trig_phase :
-  assert property (@(posedge clk_per) disable iff (rst_per) inj_trig |-> (bx_phase == `LROC_PHASE_CMD))
+  assert property (@(posedge clk_per) disable iff (check_off) inj_trig |-> (bx_phase == `LROC_PHASE_CMD))
   else $error("injection trigger outside the command phase");
 
   a_inj_trig_width :
-  assert property (@(posedge clk_per) disable iff (rst_per) inj_trig |=> !inj_trig)
+  assert property (@(posedge clk_per) disable iff (check_off) inj_trig |=> !inj_trig)
   else $error("injection trigger longer than one cycle");
 
   a_reload_hold :
-  assert property (@(posedge clk_per) disable iff (rst_per)
+  assert property (@(posedge clk_per) disable iff (check_off)
       run_reg && !any_reg && (cw_reload != cw_reload_reg) |-> (phase_reg == `LROC_PHASE_CW))
   else $error("reload fields of the control word changed outside phase 8");
 
   a_reload_flush :
-  assert property (@(posedge clk_per) disable iff (rst_per) cw_reload[RL_FLUSH] |-> cw_reload[RL_VALID])
+  assert property (@(posedge clk_per) disable iff (check_off) cw_reload[RL_FLUSH] |-> cw_reload[RL_VALID])
   else $error("flush without a reload");
 
   a_gap_in_reset :
-  assert property (@(posedge clk_per) disable iff (rst_per) rst_any_per && any_reg |-> gap)
+  assert property (@(posedge clk_per) disable iff (check_off) rst_any_per && any_reg |-> gap)
   else $error("gap low during a reset");
 
   a_desync_cause :
-  assert property (@(posedge clk_per) disable iff (rst_per) run_reg && desync && !desync_reg |-> mismatch_reg)
+  assert property (@(posedge clk_per) disable iff (check_off) run_reg && desync && !desync_reg |-> mismatch_reg)
   else $error("desync raised without a stamp mismatch");
 
   a_counts_grow :
-  assert property (@(posedge clk_per) disable iff (rst_per) run_reg && !clear_reg |-> counts_ok(
+  assert property (@(posedge clk_per) disable iff (check_off) run_reg && !clear_reg |-> counts_ok(
       counts, counts_reg
   ))
   else $error("counter wrapped or dropped without a clear");
 
   a_inj_start :
-  assert property (@(posedge clk_per) disable iff (rst_per) inj_pulse && !inj_pulse_reg |-> (bx_phase == start_phase))
+  assert property (@(posedge clk_per) disable iff (check_off) inj_pulse && !inj_pulse_reg |-> (bx_phase == start_phase))
   else $error("injection pulse started in a wrong phase");
 
   a_inj_width :
-  assert property (@(posedge clk_per) disable iff (rst_per)
+  assert property (@(posedge clk_per) disable iff (check_off)
       !inj_pulse && inj_pulse_reg |-> (inj_high_reg == {1'b0, inj_width}))
   else $error("injection pulse width differs from INJ_WIDTH");
 `endif

@@ -37,6 +37,26 @@ module lroc_tmr_chk #(
     end
   end
 
+  // ---------------------------------------------------------------------------
+  // Check enable
+  // ---------------------------------------------------------------------------
+  // Registers start at random values, so the checks start one cycle after the
+  // first reset. The disable condition is read after the edge's own updates,
+  // which is why the flag is delayed once more. The flags take an initial
+  // value so that they are clear before the first edge.
+  /* verilator lint_off PROCASSINIT */
+  reg  reset_seen = 1'b0;
+  reg  reset_done = 1'b0;
+  /* verilator lint_on PROCASSINIT */
+  wire check_off;
+
+  always @(posedge clk) begin
+    if (rst) reset_seen <= 1'b1;
+    reset_done <= reset_seen;
+  end
+
+  assign check_off = rst | ~reset_done;
+
   // A single upset is gone one cycle later and never reaches q. Formal has no
   // upsets, so there the copies must always agree.
 `ifdef FORMAL
@@ -49,11 +69,11 @@ module lroc_tmr_chk #(
   end
 `else
   a_scrubbed :
-  assert property (@(posedge clk) disable iff (rst) corrected_reg |-> !corrected)
+  assert property (@(posedge clk) disable iff (check_off) corrected_reg |-> !corrected)
   else $error("copies still disagree a cycle after a correction");
 
   a_hold :
-  assert property (@(posedge clk) disable iff (rst) run_reg |-> (q == (wr_en_reg ? wr_data_reg : q_reg)))
+  assert property (@(posedge clk) disable iff (check_off) run_reg |-> (q == (wr_en_reg ? wr_data_reg : q_reg)))
   else $error("voted value changed without a write");
 `endif
 

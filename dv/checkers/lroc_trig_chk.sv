@@ -187,7 +187,7 @@ module lroc_trig_chk #(
   always @* begin
     for (check = 0; check < TAGS; check = check + 1) begin
       age = order_reg[ev_tag*ORDER_W+:ORDER_W] - order_reg[check*ORDER_W+:ORDER_W];
-      order_ok[check] = ~handshake | (check == ev_tag) | ~queued_vec[check] | order_set[check] |
+      order_ok[check] = ~handshake | (check[TAG_W-1:0] == ev_tag) | ~queued_vec[check] | order_set[check] |
           emitted_reg[check] |
           (age == {ORDER_W{1'b0}}) | age[ORDER_W-1];
       leave_ok[check] = ~free_prev_reg[check] | free_vec[check] |
@@ -223,6 +223,26 @@ module lroc_trig_chk #(
   assign cmd_ok = ~cmd_pulse | (bx_phase == `LROC_PHASE_CMD);
 
   // ---------------------------------------------------------------------------
+  // Check enable
+  // ---------------------------------------------------------------------------
+  // Registers start at random values, so the checks start one cycle after the
+  // first reset. The disable condition is read after the edge's own updates,
+  // which is why the flag is delayed once more. The flags take an initial
+  // value so that they are clear before the first edge.
+  /* verilator lint_off PROCASSINIT */
+  reg  reset_seen = 1'b0;
+  reg  reset_done = 1'b0;
+  /* verilator lint_on PROCASSINIT */
+  wire check_off;
+
+  always @(posedge clk_per) begin
+    if (rst_per) reset_seen <= 1'b1;
+    reset_done <= reset_seen;
+  end
+
+  assign check_off = rst_per | ~reset_done;
+
+  // ---------------------------------------------------------------------------
   // Properties
   // ---------------------------------------------------------------------------
 `ifdef FORMAL
@@ -245,55 +265,55 @@ module lroc_trig_chk #(
   end
 `else
   a_order :
-  assert property (@(posedge clk_per) disable iff (rst_per) &order_ok)
+  assert property (@(posedge clk_per) disable iff (check_off) &order_ok)
   else $error("event emitted before an older request");
 
   a_busy_rule :
-  assert property (@(posedge clk_per) disable iff (rst_per) busy_ok)
+  assert property (@(posedge clk_per) disable iff (check_off) busy_ok)
   else $error("busy does not follow the slot table");
 
   a_busy_edge :
-  assert property (@(posedge clk_per) disable iff (rst_per) busy_edge_ok)
+  assert property (@(posedge clk_per) disable iff (check_off) busy_edge_ok)
   else $error("busy changed inside a crossing");
 
   a_tb_slot :
-  assert property (@(posedge clk_per) disable iff (rst_per) tb_ok)
+  assert property (@(posedge clk_per) disable iff (check_off) tb_ok)
   else $error("tag bus carries the tag of a Free, Reading or Dropping slot");
 
   a_op_slot :
-  assert property (@(posedge clk_per) disable iff (rst_per) op_ok)
+  assert property (@(posedge clk_per) disable iff (check_off) op_ok)
   else $error("tag operation for a slot in the wrong state");
 
   a_leave_free :
-  assert property (@(posedge clk_per) disable iff (rst_per) &leave_ok)
+  assert property (@(posedge clk_per) disable iff (check_off) &leave_ok)
   else $error("slot left Free without a trigger");
 
   a_cw_hold :
-  assert property (@(posedge clk_per) disable iff (rst_per) cw_hold_ok)
+  assert property (@(posedge clk_per) disable iff (check_off) cw_hold_ok)
   else $error("control word changed outside phase 8");
 
   a_one_drain :
-  assert property (@(posedge clk_per) disable iff (rst_per) drain_ok)
+  assert property (@(posedge clk_per) disable iff (check_off) drain_ok)
   else $error("drain written before every column finished");
 
   a_done_drain :
-  assert property (@(posedge clk_per) disable iff (rst_per) done_ok)
+  assert property (@(posedge clk_per) disable iff (check_off) done_ok)
   else $error("column done without a drain");
 
   a_ev_hold :
-  assert property (@(posedge clk_per) disable iff (rst_per) hold_ok)
+  assert property (@(posedge clk_per) disable iff (check_off) hold_ok)
   else $error("event offer dropped or changed before it was taken");
 
   a_ev_reading :
-  assert property (@(posedge clk_per) disable iff (rst_per) valid_ok)
+  assert property (@(posedge clk_per) disable iff (check_off) valid_ok)
   else $error("event offered for a slot that is not Reading");
 
   a_builder :
-  assert property (@(posedge clk_per) disable iff (rst_per) builder_ok)
+  assert property (@(posedge clk_per) disable iff (check_off) builder_ok)
   else $error("builder pulse without an event being built");
 
   a_cmd_phase :
-  assert property (@(posedge clk_per) disable iff (rst_per) cmd_ok)
+  assert property (@(posedge clk_per) disable iff (check_off) cmd_ok)
   else $error("command pulse outside the command phase");
 `endif
 
