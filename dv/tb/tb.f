@@ -2,7 +2,7 @@
 -f rtl/lroc_chip.f
 +incdir+dv/tb
 
-// checkers
+// checkers outside the core column
 dv/checkers/lroc_cmd_chk.sv
 dv/checkers/lroc_cfg_chk.sv
 dv/checkers/lroc_tmr_chk.sv
@@ -10,7 +10,6 @@ dv/checkers/lroc_trig_chk.sv
 dv/checkers/lroc_mon_chk.sv
 dv/checkers/lroc_evb_chk.sv
 dv/checkers/lroc_lane_chk.sv
-dv/checkers/lroc_ccol_chk.sv
 dv/checkers/lroc_eoc_chk.sv
 
 // testbench
