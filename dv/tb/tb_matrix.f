@@ -1,8 +1,21 @@
 // =============================================================================
-// tb_matrix.f : top-level testbench with the core column checker
+// tb_matrix.f : top-level testbench with the bound checkers
 // =============================================================================
-// Verilator's hierarchical build verilates the core column on its own, so a
-// checker bound from outside cannot reach its internal signals there. The
-// core column checker is therefore added for the simulator only.
+// The checkers are bound for the simulator only. In Verilator's hierarchical
+// build the core column is verilated on its own, so a checker bound into it
+// cannot reach its internal signals, and with the other checkers alone the
+// two-column model did not link. The Verilator runs use tb.f as it is.
 -f dv/tb/tb.f
+
+// outside the core column
+dv/checkers/lroc_cmd_chk.sv
+dv/checkers/lroc_cfg_chk.sv
+dv/checkers/lroc_tmr_chk.sv
+dv/checkers/lroc_trig_chk.sv
+dv/checkers/lroc_mon_chk.sv
+dv/checkers/lroc_evb_chk.sv
+dv/checkers/lroc_lane_chk.sv
+dv/checkers/lroc_eoc_chk.sv
+
+// core column
 dv/checkers/lroc_ccol_chk.sv
