@@ -127,6 +127,7 @@ package lroc_trig_model_pkg;
     bit       [ 5:0] flag_care      [TAGS];
     int              free_at        [TAGS];
     int              reading_at     [TAGS];
+    int              offer_from     [TAGS];
     bit              redrain        [TAGS];
     bit              mres           [TAGS];
     bit              mres_care      [TAGS];
@@ -154,6 +155,7 @@ package lroc_trig_model_pkg;
     bit              cap_optional   [TAGS];
     int              late_ok_until;
     int              offer_missing;
+    int              builder_free_at;
 
     // flag levels of the last crossings
     bit              desync_hist    [3];
@@ -300,6 +302,7 @@ package lroc_trig_model_pkg;
       bit freed_now[TAGS];
       bit drop_created_now;
       bit op_used;
+      int bt;
       now = o.n;
       op = o.cw[11:9];
       op_tag = o.cw[17:12];
@@ -442,18 +445,20 @@ package lroc_trig_model_pkg;
         end
       end
 
-      // cap drop from the builder
+      // cap drop from the builder, which may have taken its event in this crossing
+      bt = building;
+      foreach (offers[i]) if (offers[i].taken) bt = offers[i].desc[13:8];
       if (o.cap_drop > 0) begin
-        if (building < 0) err("cap drop without an event being built");
-        else if (drain_open && drain_tag == building) begin
+        if (bt < 0) err("cap drop without an event being built");
+        else if (drain_open && drain_tag == bt) begin
           drop_t d;
-          d.tag = building;
+          d.tag = bt;
           d.kind = DROP_CAP;
           d.since = now;
           drops.push_back(d);
           drop_created_now = 1'b1;
-        end else if (drain_closed_at == now && drain_tag == building) begin
-          cap_optional[building] = 1'b1;
+        end else if (drain_closed_at == now && drain_tag == bt) begin
+          cap_optional[bt] = 1'b1;
         end
       end
       // a cap drop is discarded once every column is done
@@ -513,8 +518,9 @@ package lroc_trig_model_pkg;
           waiting = 1'b0;
           foreach (drops[i]) if (drops[i].since < now) waiting = 1'b1;
           if (waiting && !o.rst_bx) err($sformatf("drain of tag %0d while a drop waits", op_tag));
+          if (st[op_tag] != READING) reading_at[op_tag] = now;
+          offer_from[op_tag] = now;
           st[op_tag] = READING;
-          reading_at[op_tag] = now;
           redrain[op_tag] = 1'b0;
           drain_open = !o.rst_bx_next;
           drain_tag = op_tag;
@@ -538,8 +544,7 @@ package lroc_trig_model_pkg;
           err($sformatf("drain of tag %0d (%s) not written", head, state_name(st[head])));
       end
 
-      // builder side
-      check_offers(o, offers);
+      // builder side, an event done before the next one is taken
       for (int k = 0; k < o.close; k++) if (building < 0) err("event close without an event");
       for (int k = 0; k < o.ev_done; k++) begin
         if (building < 0) err("event done without an event");
@@ -548,10 +553,12 @@ package lroc_trig_model_pkg;
             err($sformatf("matrix-reset mark of tag %0d is %b, expected %b", building,
                           o.mreset_at_done, mres[building]));
           free_at[building] = now + 1;
+          builder_free_at = now;
           n_emitted++;
           building = -1;
         end
       end
+      check_offers(o, offers);
 
       // frees that take effect in this crossing
       for (int t = 0; t < TAGS; t++) begin
@@ -711,11 +718,12 @@ package lroc_trig_model_pkg;
 
       // an event that is Reading and next in order is offered soon
       head = q.size() > 0 ? q[0] : -1;
-      if (!seen && building < 0 && head >= 0 && st[head] == READING && now - reading_at[head] >= 3) begin
+      if (!seen && building < 0 && head >= 0 && st[head] == READING && !redrain[head] &&
+          now > late_ok_until && now - offer_from[head] >= 3 && now - builder_free_at >= 3) begin
         offer_missing++;
         if (offer_missing == 1)
           err($sformatf("tag %0d Reading since crossing %0d and not offered", head,
-                        reading_at[head]));
+                        offer_from[head]));
       end else offer_missing = 0;
     endfunction
 

@@ -299,6 +299,7 @@
         last_frame = now;
         xing();
         tick(4);
+        for (int x = 0; x < 40 && model.st[tag] != FREE; x++) xing();
         first = taken_count();
         trig_one(tag);
         if (mode == 1) request(tag);
