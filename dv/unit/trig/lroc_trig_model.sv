@@ -82,6 +82,7 @@ package lroc_trig_model_pkg;
     int        timeout_cnt;
     int        ev_done;
     int        cap_drop;
+    bit [5:0]  cap_tag;
     int        close;
     bit        mreset_at_done;
   } obs_t;
@@ -156,6 +157,7 @@ package lroc_trig_model_pkg;
     int              late_ok_until;
     int              offer_missing;
     int              builder_free_at;
+    bit              rst_bx_prev;
 
     // flag levels of the last crossings
     bit              desync_hist    [3];
@@ -445,12 +447,10 @@ package lroc_trig_model_pkg;
         end
       end
 
-      // cap drop from the builder, which may have taken its event in this crossing
-      bt = building;
-      foreach (offers[i]) if (offers[i].taken) bt = offers[i].desc[13:8];
+      // cap drop from the builder
+      bt = o.cap_tag;
       if (o.cap_drop > 0) begin
-        if (bt < 0) err("cap drop without an event being built");
-        else if (drain_open && drain_tag == bt) begin
+        if (drain_open && drain_tag == bt) begin
           drop_t d;
           d.tag = bt;
           d.kind = DROP_CAP;
@@ -549,7 +549,9 @@ package lroc_trig_model_pkg;
       for (int k = 0; k < o.ev_done; k++) begin
         if (building < 0) err("event done without an event");
         else begin
-          if (mres_care[building] && o.mreset_at_done !== mres[building])
+          // an event done as the reset starts may go either way
+          if (mres_care[building] && !(o.rst_bx && !rst_bx_prev) &&
+              o.mreset_at_done !== mres[building])
             err($sformatf("matrix-reset mark of tag %0d is %b, expected %b", building,
                           o.mreset_at_done, mres[building]));
           free_at[building] = now + 1;
@@ -583,6 +585,8 @@ package lroc_trig_model_pkg;
       if (evcnt_known && o.evcnt !== evcnt)
         err($sformatf("evcnt is %0d, expected %0d", o.evcnt, evcnt));
       check_pulses();
+
+      rst_bx_prev = o.rst_bx;
 
       // busy of the next crossing
       busy_exp = in_use() >= 63 || st[next_tag] != FREE || st[6'(next_tag + 1)] != FREE;

@@ -214,6 +214,7 @@ module tb_trig;
         dr_active[c] = 1'b0;
         mk_queue[c].delete();
       end
+      foreach (drained[t]) drained[t] = 1'b0;
       return;
     end
 
@@ -399,6 +400,7 @@ module tb_trig;
       // builder side of this cycle
       if (bld_active && cycle == bld_done_at) begin
         s_ev_done = 1'b1;
+        if (trace) $display("trace %0d: event done in phase %0d", now, p);
         bld_active = 1'b0;
         bld_done_at = -1;
         obs.ev_done++;
@@ -407,7 +409,9 @@ module tb_trig;
           ((cap_at == now) || (cap_at < 0 && $urandom_range(0, 999) < cap_pct))) begin
         s_cap_drop = 1'b1;
         bld_cap_sent = 1'b1;
+        if (trace) $display("trace %0d: cap drop in phase %0d", now, p);
         obs.cap_drop++;
+        obs.cap_tag = bld_tag;
       end
       m_ev_ready = !bld_active && !s_ev_done && !bld_hold && !in_rst_bx && !in_rst_per &&
           $urandom_range(0, 99) < ready_pct;
@@ -441,6 +445,7 @@ module tb_trig;
           bld_closed = 1'b0;
           bld_cap_sent = 1'b0;
           taken_desc.push_back(m_ev_desc);
+          if (trace) $display("trace %0d: tag %0d taken in phase %0d", now, bld_tag, p);
         end
       end
       if (p == PHASES - 1) begin

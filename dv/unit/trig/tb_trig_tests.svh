@@ -561,12 +561,12 @@
         int kind = $urandom_range(0, 99);
         last_frame = now;
         frame_is_trig = 1'b0;
-        if (kind < trig_pct) begin
+        if (kind < (set_mode ? trig_pct / 2 : trig_pct)) begin
           frame_is_trig = 1'b1;
           frame_left = 4;
           frame_pos = 0;
           pattern = $urandom_range(1, 15);
-        end else if (kind < trig_pct + 25 && set_mode) begin
+        end else if (kind < trig_pct / 2 + 45 && set_mode) begin
           // request a waiting event, now and then a wrong tag
           int cands[$];
           for (int t = 0; t < TAGS; t++)
