@@ -158,6 +158,7 @@ package lroc_trig_model_pkg;
     int              offer_missing;
     int              builder_free_at;
     bit              rst_bx_prev;
+    bit              rst_per_prev;
 
     // flag levels of the last crossings
     bit              desync_hist    [3];
@@ -196,7 +197,7 @@ package lroc_trig_model_pkg;
     function new(int cols);
       n_col = cols;
       reset();
-      busy_known = 1'b0;
+      rst_per_prev = 1'b0;
     endfunction
 
     function void err(string msg);
@@ -239,6 +240,7 @@ package lroc_trig_model_pkg;
       hist_reqerr.delete();
       hist_timeout.delete();
       busy_exp = 1'b0;
+      busy_known = 1'b1;
     endfunction
 
     // -------------------------------------------------------------------------
@@ -315,11 +317,14 @@ package lroc_trig_model_pkg;
       got_reqerr += o.reqerr_cnt;
       got_timeout += o.timeout_cnt;
 
+      // busy is low in a periphery reset from its second crossing on
       if (o.rst_per) begin
+        if (rst_per_prev && o.busy !== 1'b0) err("busy high during the periphery reset");
         reset();
-        busy_known = 1'b0;
+        rst_per_prev = 1'b1;
         return;
       end
+      rst_per_prev = 1'b0;
 
       // busy of this crossing
       if (busy_known && o.busy !== busy_exp)
