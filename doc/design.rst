@@ -159,7 +159,9 @@ deadlocks.
 ---------------------------------
 
 The counterexamples found while the models were written, and the decisions they forced, are listed
-below. None of them has a directed test yet. They belong to the trigger-table testbench.
+below. Each has a directed test in the trigger-table testbench: ``trig_window_stages`` (1),
+``trig_early_drain_reset`` (2), ``trig_clear_before_drain`` (3), ``trig_cap_after_drain`` (4) and
+``trig_clear_entries`` (5).
 
 == =================================================================== ==================================================
 #  Counterexample                                                      Decision

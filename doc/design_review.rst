@@ -28,32 +28,32 @@ The findings of the first review are listed in the following table.
      - Request mode, four-crossing window, request while Pending: the drain could start before the window's last tag-bus word, or never.
      - high
      - Queued bit per slot. A slot queued while Pending becomes Requested when the window completes. Drains start only on Requested.
-     - Message model ``slot_messages`` (``make model``). Trigger-table bench with a request in each crossing of an open window: not yet written.
+     - Message model ``slot_messages`` (``make model``). ``trig_request_window`` (request one to eight crossings after release, four-crossing window, a hit in every window crossing).
    * - 2
      - Timeout drop in the control pipeline while a request for the same tag arrives: hang, or a reused tag out of order.
      - high
      - Dropping state. A request that finds Dropping is refused and counted. Free once the drop reached the matrix.
-     - Message model ``slot_messages`` (``make model``). Trigger-table bench with a request in each crossing from timeout to Free: not yet written.
+     - Message model ``slot_messages`` (``make model``). ``trig_request_timeout`` (request from two crossings before the timeout to six after it, then the tag again).
    * - 3
      - Request mode, one stale unrequested event: the tag counter wraps onto its slot with busy low.
      - high
      - Busy also while the slot of the next tag or the one after it is not Free. Controller obligation in interface 5.5.
-     - Top-level tag-wrap tests: not yet written.
+     - ``trig_wrap_stale`` and ``trig_wrap_full`` in the trigger-table bench. Top-level tag-wrap tests: not yet written.
    * - 4
      - Clear in the second crossing of a four-crossing window: later words tag entries with a freed tag.
      - high
      - Clear ends every open window in the crossing it takes effect (interface 5.8).
-     - ``region_drops`` (DROP_ALL_BUT while a window tags entries). Trigger-table bench with a clear in each window crossing: not yet written.
+     - ``region_drops`` (DROP_ALL_BUT while a window tags entries). ``trig_clear_window`` (clear one to seven crossings after release, then the tag again).
    * - 5
      - Matrix reset alone mid-event: markers erased, builder hangs.
      - high
      - Both end-of-column pointers reset together and read empty during either reset. The event being built is closed, other started drains are repeated.
-     - ``top_reset_matrix``.
+     - ``top_reset_matrix``. ``trig_matrix_reset`` covers the table's side.
    * - 6
      - Hit cap 32 with 200 noisy entries in one column: the cap bounds no latency.
      - medium
      - The cap drops the tag in the regions, dropped counts return in the end markers and the trailer.
-     - Top-level capped-event test: not yet written.
+     - ``trig_cap_then_event`` checks the drop and the next drain at the table. Top-level capped-event test: not yet written.
    * - 7
      - One-crossing event closed on block boundaries averages about 216 bits, over 200.
      - high
@@ -98,7 +98,7 @@ The cases found by reading the plan a second time are listed below.
      - A clear between an event's header and the start of its drain frees the slot, no drain is issued and the builder waits for ever.
      - high
      - The builder starts an event only when its slot is Reading. A drain start that meets a clear in one crossing does not start (interface 5.9, 10).
-     - Message model ``slot_messages`` (a builder that starts on Requested fails it). Trigger-table bench with a clear in the crossings around a drain start: not yet written.
+     - Message model ``slot_messages`` (a builder that starts on Requested fails it). ``trig_clear_before_drain`` and ``trig_clear_drain_start`` (clear or matrix reset from one crossing before the drain start to two after it).
    * - 2
      - An automatic injection trigger takes a tag the controller does not count, and tag adoption moves the event count by 63 instead of -1.
      - high
