@@ -734,6 +734,7 @@ module tb_trig;
       "reset_periph":      test_reset_periph();
       "tag_error":         test_tag_error();
       "inject_meet":       test_inject_meet();
+      "timeout_write":     test_timeout_write();
       "random":            test_random(cycles);
       default:             fail({"unknown test ", test_name});
     endcase

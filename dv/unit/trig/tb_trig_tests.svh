@@ -483,15 +483,19 @@
     do_trig = 1'b1;
     do_trig_tag = model.next_tag;
     xing();
+    $display("meeting: event count advanced by %0d", evcnt - count);
     hand(evcnt == count + 1 || evcnt == count + 2, $sformatf(
          "event count advanced by %0d", evcnt - count));
     tick(4);
     trig_one();
     tick(20);
     hand(taken_count() == first + 2, "both command triggers emitted");
-    if (taken_count() == first + 2)
+    if (taken_count() == first + 2) begin
       hand(!taken_desc[first][0] && (taken_desc[first][3] || taken_desc[first+1][3]),
            "lost flag after the lost injection trigger");
+      $display("meeting: lost flag in the header of the %s trigger",
+               taken_desc[first][3] ? "same crossing's command" : "next");
+    end
     ecr_cmd();
     trig_one();
     settle();
@@ -674,5 +678,65 @@
       end
       xing();
     end
+    settle();
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Timeout writes
+  // ---------------------------------------------------------------------------
+  // A slot Tagged while the timeout is 0 never times out. A new nonzero value
+  // applies at once to the other Tagged slots, and 0 holds them.
+  task automatic test_timeout_write();
+    bit [5:0] never;
+    bit [5:0] early;
+    bit [5:0] held;
+    int r;
+    int timeouts;
+    start_up(1'b1, 2'd0, 16'd0);
+    hits_fixed = 1;
+    never = model.next_tag;
+    trig_one();
+    tick(10);
+    frame_slot();
+    set_timeout = 16'd100;
+    xing();
+
+    // Tagged with 100, cut to 40 twenty crossings later
+    early = model.next_tag;
+    frame_slot();
+    r = now;
+    last_frame = r - 4;
+    trig_one();
+    at_crossing(r + 22);
+    set_timeout = 16'd40;
+    xing();
+    timeouts = model.n_timeouts;
+    run_to(r + 2 + 40 + 4);
+    hand(model.n_timeouts == timeouts + 1, "shortened timeout fires");
+    hand(model.got_timeout == model.exp_timeout, "shortened timeout counted");
+    hand(model.st[never] == TAGGED, "slot Tagged while the timeout was 0 stays Tagged");
+
+    // Tagged with 40, held by a write of 0, released by a write of 60
+    held = model.next_tag;
+    frame_slot();
+    r = now;
+    last_frame = r - 4;
+    trig_one();
+    at_crossing(r + 10);
+    set_timeout = 16'd0;
+    xing();
+    run_to(r + 80);
+    hand(model.st[held] == TAGGED, "no timeout while the timeout is 0");
+    frame_slot();
+    set_timeout = 16'd200;
+    xing();
+    run_to(r + 2 + 200 + 4);
+    hand(model.st[held] != TAGGED, "timeout after the write of a nonzero value");
+    hand(model.got_timeout == model.exp_timeout, $sformatf(
+         "timeout of tag %0d counted %0d times of %0d", held, model.got_timeout, model.exp_timeout));
+    hand(model.st[never] == TAGGED, "slot Tagged while the timeout was 0 still Tagged");
+    request(never);
+    tick(20);
+    hand(was_emitted(never, 0), "old event emitted on request");
     settle();
   endtask
