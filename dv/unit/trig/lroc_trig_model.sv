@@ -280,11 +280,15 @@ package lroc_trig_model_pkg;
     // 0 not eligible, 1 eligible, 2 may start (queued in its last evaluation
     // crossing, which the documents leave open)
     function int drain_head(output int head);
+      // an event taken by the builder after a reset may still wait for its repeated drain
       head = -1;
-      foreach (q[i]) begin
-        if (st[q[i]] != READING || redrain[q[i]]) begin
-          head = q[i];
-          break;
+      if (building >= 0 && redrain[building]) head = building;
+      else begin
+        foreach (q[i]) begin
+          if (st[q[i]] != READING || redrain[q[i]]) begin
+            head = q[i];
+            break;
+          end
         end
       end
       if (head < 0 || drain_open) return 0;

@@ -589,6 +589,10 @@
                 model.tagged_at[do_req_tag] + int'(set_timeout) >= now - 1)
               do_req = 1'b0;
           end
+        end else if (kind < 93 && !set_mode && $urandom_range(0, 9) == 0) begin
+          // a read request in automatic mode is always refused
+          do_req = 1'b1;
+          do_req_tag = $urandom;
         end else if (kind < 96) begin
           if ($urandom_range(0, 999) < clear_permille * 10 && !reset_near &&
               !model.timeout_near(set_timeout, now - 2, 5) && model.drops.size() == 0) begin
