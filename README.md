@@ -119,8 +119,11 @@ testbenches of their units.
 
 Every feature not yet built, test not yet passing and check not yet run is listed here.
 
-- The trigger table and the event builder have no testbench of their own yet. They are run only
-  through the top-level tests, and the protocol-model counterexamples are not yet directed tests.
+- The event builder has no testbench of its own yet and is run only through the top-level tests.
+- The trigger table has a unit testbench (`dv/unit/trig`) with the protocol-model counterexamples as
+  directed tests. Its test `trig_timeout_write` fails: a Tagged slot never times out once `TIMEOUT`
+  was written to 0 and then to a nonzero value, where the specification has it time out counted
+  from the crossing it became Tagged.
 - The top-level tests cover automatic mode with one-crossing windows and one lane. Request mode,
   windows of 2 to 4 crossings, read requests, busy and tag wrap, clear, timeout, the hit cap, BCR and
   ECR under traffic, injection, monitoring blocks, desync detection and 2 to 4 lanes are in the RTL
