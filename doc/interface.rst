@@ -338,8 +338,9 @@ Tagged while it was 0 never times out. When a read request and the timeout meet 
 crossing, the request wins.
 
 A ``TIMEOUT`` write that takes effect in crossing ``D`` applies to every Tagged slot from crossing
-``D + 1``, counted as ever from the crossing each slot became Tagged. A write of 0 also ends the timeout
-of every slot that is Tagged at the time, and those slots never time out.
+``D + 1``, counted as ever from the crossing each slot became Tagged. A write of 0 holds every timeout
+until a nonzero value is written, and a slot that was Tagged before the write of 0 then times out as
+usual.
 
 The drop is written in the crossing the slot enters Dropping and is evaluated by the regions in the
 next crossing, so a slot that enters Dropping in crossing ``f`` is Free in ``f + 2``. Drops are written

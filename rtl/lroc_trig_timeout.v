@@ -135,7 +135,7 @@ module lroc_trig_timeout (
       prev_we = 1'b1;
     end
 
-    if (flush | ~enabled) begin
+    if (flush) begin
       count_next  = {COUNT_W{1'b0}};
       member_next = {TAGS{1'b0}};
       due_next    = 1'b0;

@@ -642,9 +642,6 @@ class lroc_model;
     if (address == `LROC_REG_TIMEOUT) begin
       timeout_written = n;
       timeout_before  = regs[address];
-      // a write of zero also ends the timeout of every slot Tagged so far
-      if ((data & mask) == 0)
-        foreach (slots[tag]) if (slots[tag] != null) slots[tag].no_timeout = 1'b1;
     end
     regs[address] = data & mask;
     case (address)
