@@ -27,8 +27,14 @@
 `define LROC_ENTRIES          6
 `define LROC_ENTRY_W          3
 `define LROC_STAMP_W          9
+
+// sizes under ifndef are reduced by the formal proofs
+`ifndef LROC_TAG_W
 `define LROC_TAG_W            6
+`endif
+`ifndef LROC_TAGS
 `define LROC_TAGS             64
+`endif
 `define LROC_OFFSET_W         2
 `define LROC_MAP_W            4
 `define LROC_TOT_W            4
@@ -125,10 +131,18 @@
 `define LROC_MK_HITS          25:14
 `define LROC_MK_DROPPED       13:2
 
+`ifndef LROC_EOC_HIT_DEPTH
 `define LROC_EOC_HIT_DEPTH    128
+`endif
+`ifndef LROC_EOC_HIT_AW
 `define LROC_EOC_HIT_AW       7
+`endif
+`ifndef LROC_EOC_MK_DEPTH
 `define LROC_EOC_MK_DEPTH     64
+`endif
+`ifndef LROC_EOC_MK_AW
 `define LROC_EOC_MK_AW        6
+`endif
 
 // -----------------------------------------------------------------------------
 // Command frames
@@ -167,7 +181,9 @@
 `define LROC_SLOT_REQUESTED   3'd3
 `define LROC_SLOT_READING     3'd4
 `define LROC_SLOT_DROPPING    3'd5
+`ifndef LROC_BUSY_SLOTS
 `define LROC_BUSY_SLOTS       63
+`endif
 `define LROC_EVCNT_W          32
 `define LROC_BCNT_W           12
 
