@@ -8,6 +8,12 @@ module lroc_rbuf_chk (
     input logic                                        rst,
     input logic                                        flush,
     input logic                                        masked,
+    input logic [                   `LROC_STAMP_W-1:0] latency_eff,
+    input logic                                        tb_valid,
+    input logic [                     `LROC_TAG_W-1:0] tb_tag,
+    input logic [                  `LROC_OFFSET_W-1:0] tb_offset,
+    input logic [                                 2:0] op,
+    input logic [                     `LROC_TAG_W-1:0] op_tag,
     input logic                                        stamp_valid_reg,
     input logic [                   `LROC_STAMP_W-1:0] stamp_reg,
     input logic [                     `LROC_MAP_W-1:0] hit_map,
@@ -15,6 +21,7 @@ module lroc_rbuf_chk (
     input logic [`LROC_PIX_PER_REGION*`LROC_TOT_W-1:0] tot_value,
     input logic [                   `LROC_ENTRIES-1:0] hit_reg,
     input logic [                   `LROC_ENTRIES-1:0] tagged_reg,
+    input logic [                   `LROC_ENTRIES-1:0] free_view,
     input logic [                   `LROC_STAMP_W-1:0] key_reg        [       `LROC_ENTRIES],
     input logic [       `LROC_ENTRIES*`LROC_TOT_W-1:0] tot_reg        [`LROC_PIX_PER_REGION],
     input logic                                        drain_active,
@@ -66,6 +73,14 @@ module lroc_rbuf_chk (
   logic [RECORD_W-1:0] expected_record;
   logic [ COUNT_W-1:0] hit_count;
   logic [ COUNT_W-1:0] tagged_count;
+  logic                keep;
+  logic                hit_try;
+  logic                tb_drop;
+  logic [`LROC_STAMP_W-1:0] expire_stamp;
+  logic [`LROC_STAMP_W-1:0] tb_key;
+  logic [ ENTRIES-1:0] expire_vec;
+  logic [ ENTRIES-1:0] window_vec;
+  logic [ ENTRIES-1:0] grant_vec;
 
   always_comb begin
     for (int e = 0; e < ENTRIES; e++) begin
@@ -98,6 +113,20 @@ module lroc_rbuf_chk (
       end
     end
 
+    // entries in the trigger window of this crossing
+    keep = !rst && !flush && !masked;
+    hit_try = (|hit_map) && stamp_valid_reg && keep;
+    expire_stamp = stamp_reg - latency_eff;
+    tb_key = '0;
+    tb_key[`LROC_TAG_W+`LROC_OFFSET_W-1:0] = {tb_offset, tb_tag};
+    tb_drop = (op == `LROC_OP_DROP_ALL) || ((op == `LROC_OP_DROP_ONE) && (op_tag == tb_tag)) ||
+        ((op == `LROC_OP_DROP_ALL_BUT) && (op_tag != tb_tag));
+    for (int e = 0; e < ENTRIES; e++) begin
+      expire_vec[e] = hit_vec[e] && (key_reg[e] == expire_stamp);
+      window_vec[e] = expire_vec[e] && tb_valid && keep;
+    end
+    grant_vec = candidate_first & {ENTRIES{drain_grant && drain_req}};
+
     // a region hit that is not counted as lost must be stored
     hit_keep = (|hit_map) && stamp_valid_reg && !flush && !masked && (loss == '0);
 
@@ -107,6 +136,18 @@ module lroc_rbuf_chk (
       hit_count = hit_count + COUNT_W'(hit_vec[e]);
       tagged_count = tagged_count + COUNT_W'(tagged_vec[e]);
     end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Granted entries
+  // ---------------------------------------------------------------------------
+  // An entry granted by the drain stays marked until it holds a new hit. A
+  // marked entry that is Tagged could be granted a second time.
+  logic [ENTRIES-1:0] granted_reg;
+
+  always_ff @(posedge clk_bx) begin
+    if (rst) granted_reg <= '0;
+    else granted_reg <= (granted_reg & ~hit_vec) | grant_vec;
   end
 
 `ifndef FORMAL
@@ -132,6 +173,35 @@ module lroc_rbuf_chk (
       (COUNT_W'(loss) <= hit_count + 1) &&
       (COUNT_W'(loss) + COUNT_W'(dropped) <= hit_count + tagged_count + 1))
   else $error("loss or dropped count out of range");
+
+  a_free_view :
+  assert property (@(posedge clk_bx) disable iff (check_off)
+      (free_view & (hit_vec | tagged_vec)) == '0)
+  else $error("allocation sees a Hit or Tagged entry as free");
+
+  a_grant_once :
+  assert property (@(posedge clk_bx) disable iff (check_off) (granted_reg & tagged_vec) == '0)
+  else $error("granted entry Tagged again without a new hit");
+
+  a_drop_count :
+  assert property (@(posedge clk_bx) disable iff (check_off)
+      keep |=> $past(
+      dropped
+  ) == $countones(
+      $past(tagged_vec & ~grant_vec) & free_vec
+  ) + $countones(
+      $past(window_vec) & free_vec
+  ))
+  else $error("dropped count differs from the Tagged entries freed without a grant");
+
+  a_loss_count :
+  assert property (@(posedge clk_bx) disable iff (check_off)
+      keep |=> $past(
+      loss
+  ) == $countones(
+      $past(hit_vec & ~expire_vec) & free_vec
+  ) + ($past(hit_try) && ($past(free_vec) & hit_vec) == '0))
+  else $error("loss count differs from the Hit entries freed early and the hit lost");
 
   a_masked_silent :
   assert property (@(posedge clk_bx) disable iff (check_off)
@@ -179,6 +249,23 @@ module lroc_rbuf_chk (
         (drain_grant && drain_req && candidate_first[e]) |=> free_vec[e])
     else $error("granted entry %0d not Free in the next crossing", e);
 
+    a_tag_window :
+    assert property (@(posedge clk_bx) disable iff (check_off)
+        (!tagged_vec[e] && !window_vec[e]) |=> !tagged_vec[e])
+    else $error("entry %0d tagged outside its window", e);
+
+    a_tag_taken :
+    assert property (@(posedge clk_bx) disable iff (check_off)
+        (window_vec[e] && !tb_drop) |=> tagged_vec[e] && (key_reg[e] == $past(
+        tb_key
+    )))
+    else $error("entry %0d in the window not tagged with the tag bus", e);
+
+    a_tag_dropped :
+    assert property (@(posedge clk_bx) disable iff (check_off)
+        (window_vec[e] && tb_drop) |=> free_vec[e])
+    else $error("entry %0d tagged and dropped in one crossing not freed", e);
+
     for (genvar other = e + 1; other < ENTRIES; other++) begin : g_pair
       a_alloc_one :
       assert property (@(posedge clk_bx) disable iff (check_off)
@@ -206,6 +293,18 @@ module lroc_rbuf_chk (
   logic [      ENTRIES-1:0] store_ok;
   logic [      ENTRIES-1:0] alloc_vec;
   logic [      COUNT_W-1:0] alloc_count;
+  logic [      ENTRIES-1:0] hit_q;
+  logic [      ENTRIES-1:0] expire_q;
+  logic [      ENTRIES-1:0] window_q;
+  logic                     keep_q;
+  logic                     hit_try_q;
+  logic                     tb_drop_q;
+  logic [`LROC_STAMP_W-1:0] tb_key_q;
+  logic [ `LROC_LOSS_W-1:0] loss_q;
+  logic [ `LROC_LOSS_W-1:0] dropped_q;
+  logic [      ENTRIES-1:0] taken_ok;
+  logic [      COUNT_W-1:0] drop_expect;
+  logic [      COUNT_W-1:0] loss_expect;
 
   always_ff @(posedge clk_bx) begin
     past_ok       <= 1'b1;
@@ -214,10 +313,19 @@ module lroc_rbuf_chk (
     free_q        <= free_vec;
     lower_free_q  <= lower_free;
     tagged_q      <= tagged_vec;
-    grant_q       <= candidate_first & {ENTRIES{drain_grant && drain_req}};
+    grant_q       <= grant_vec;
     store_q       <= free_first & {ENTRIES{hit_keep && (|free_vec)}};
     hit_map_q     <= hit_map;
     stamp_q       <= stamp_reg;
+    hit_q         <= hit_vec;
+    expire_q      <= expire_vec;
+    window_q      <= window_vec;
+    keep_q        <= keep;
+    hit_try_q     <= hit_try;
+    tb_drop_q     <= tb_drop;
+    tb_key_q      <= tb_key;
+    loss_q        <= loss;
+    dropped_q     <= dropped;
   end
 
   always_comb begin
@@ -226,6 +334,16 @@ module lroc_rbuf_chk (
     for (int e = 0; e < ENTRIES; e++) begin
       alloc_count = alloc_count + COUNT_W'(alloc_vec[e]);
       store_ok[e] = hit_vec[e] && (map_vec[e] == hit_map_q) && (key_reg[e] == stamp_q);
+      taken_ok[e] = !window_q[e] || tb_drop_q || (tagged_vec[e] && (key_reg[e] == tb_key_q));
+    end
+
+    // frees expected from the previous crossing
+    drop_expect = '0;
+    loss_expect = COUNT_W'(hit_try_q && (alloc_vec == '0));
+    for (int e = 0; e < ENTRIES; e++) begin
+      drop_expect = drop_expect + COUNT_W'(tagged_q[e] && !grant_q[e] && free_vec[e]) +
+          COUNT_W'(window_q[e] && free_vec[e]);
+      loss_expect = loss_expect + COUNT_W'(hit_q[e] && !expire_q[e] && free_vec[e]);
     end
   end
 
@@ -238,9 +356,11 @@ module lroc_rbuf_chk (
     end
   end
 
-  always_ff @(posedge clk_bx) begin
+  always_comb begin
     if (past_ok && !rst) begin
       f_state_legal : assert (&legal_vec);
+      f_free_view : assert ((free_view & (hit_vec | tagged_vec)) == '0);
+      f_grant_once : assert ((granted_reg & tagged_vec) == '0);
       f_drain_record :
       assert (!drain_req || ((|candidate_vec) && (drain_record == expected_record)));
       f_drain_req : assert (drain_req == (drain_active && !masked && !flush && (|candidate_vec)));
@@ -260,8 +380,28 @@ module lroc_rbuf_chk (
       f_tagged_no_hit : assert ((tagged_q & hit_vec) == '0);
       f_grant_free : assert ((grant_q & ~free_vec) == '0);
       f_alloc_one : assert (alloc_count <= 1);
+      f_tag_window : assert ((tagged_vec & ~tagged_q & ~window_q) == '0);
+      f_tag_taken : assert (&taken_ok);
+      f_tag_dropped : assert ((window_q & {ENTRIES{tb_drop_q}} & ~free_vec) == '0);
+    end
+    if (past_ok && !rst_q && !rst && keep_q) begin
+      f_drop_count : assert (COUNT_W'(dropped_q) == drop_expect);
+      f_loss_count : assert (COUNT_W'(loss_q) == loss_expect);
     end
   end
+
+`ifdef LROC_FORMAL_COVER
+  // reachability of the proofs' cases
+  always_comb begin
+    if (past_ok && !rst) begin
+      c_tagged : cover (|window_vec && !tb_drop);
+      c_grant : cover (|grant_vec);
+      c_dropped : cover (dropped != '0);
+      c_loss : cover (loss != '0);
+      c_full : cover (hit_count == COUNT_W'(ENTRIES));
+    end
+  end
+`endif
 `endif
 
 endmodule
@@ -271,6 +411,12 @@ bind lroc_rbuf lroc_rbuf_chk u_rbuf_chk (
     .rst            (rst),
     .flush          (flush),
     .masked         (masked),
+    .latency_eff    (latency_eff),
+    .tb_valid       (tb_valid),
+    .tb_tag         (tb_tag),
+    .tb_offset      (tb_offset),
+    .op             (op),
+    .op_tag         (op_tag),
     .stamp_valid_reg(stamp_valid_reg),
     .stamp_reg      (stamp_reg),
     .hit_map        (hit_map),
@@ -278,6 +424,7 @@ bind lroc_rbuf lroc_rbuf_chk u_rbuf_chk (
     .tot_value      (tot_value),
     .hit_reg        (hit_reg),
     .tagged_reg     (tagged_reg),
+    .free_view      (free_vec),
     .key_reg        (key_reg),
     .tot_reg        (tot_reg),
     .drain_active   (drain_active),
