@@ -3,8 +3,18 @@
 // =============================================================================
 `include "lroc_defs.vh"
 
+// crossings a drain may stay open, and a slot Requested, for the read check
+`ifndef LROC_DRAIN_BOUND
+`define LROC_DRAIN_BOUND 2400
+`endif
+`ifndef LROC_READ_BOUND
+`define LROC_READ_BOUND (`LROC_TAGS * (`LROC_DRAIN_BOUND + 2))
+`endif
+
 module lroc_trig_chk #(
-    parameter N_COL = `LROC_NCOL_CHIP
+    parameter N_COL       = `LROC_NCOL_CHIP,
+    parameter DRAIN_BOUND = `LROC_DRAIN_BOUND,
+    parameter READ_BOUND  = `LROC_READ_BOUND
 ) (
     input wire                               clk_per,
     input wire                               rst_per,
@@ -18,6 +28,10 @@ module lroc_trig_chk #(
     input wire                               inj_trig,
     input wire [                  N_COL-1:0] col_done,
     input wire [                       17:0] cw_trig,
+    input wire                               tb_valid,
+    input wire [            `LROC_TAG_W-1:0] tb_tag,
+    input wire [                        2:0] op,
+    input wire [            `LROC_TAG_W-1:0] op_tag,
     input wire                               m_ev_valid,
     input wire [            `LROC_EVD_W-1:0] m_ev_desc,
     input wire                               m_ev_ready,
@@ -34,9 +48,13 @@ module lroc_trig_chk #(
   localparam TAG_W = `LROC_TAG_W;
   localparam ST_W = `LROC_SLOT_W;
   localparam ORDER_W = 8;
+  localparam AGE_W = $clog2(READ_BOUND + 2);
   localparam [`LROC_PHASE_W-1:0] PH_FIRST = 4'd0;
   localparam [TAG_W-1:0] TAG_ONE = 1;
   localparam [ORDER_W-1:0] ORDER_ONE = 1;
+  localparam [AGE_W-1:0] AGE_ONE = 1;
+  localparam [AGE_W-1:0] AGE_MAX = READ_BOUND;
+  localparam [AGE_W-1:0] DRAIN_MAX = DRAIN_BOUND;
 
   // ---------------------------------------------------------------------------
   // Slot views
@@ -44,6 +62,7 @@ module lroc_trig_chk #(
   wire [TAGS-1:0] free_vec;
   wire [TAGS-1:0] dropping_vec;
   wire [TAGS-1:0] reading_vec;
+  wire [TAGS-1:0] requested_vec;
 
   genvar slot;
   generate
@@ -51,6 +70,7 @@ module lroc_trig_chk #(
       assign free_vec[slot]     = (state_flat[slot*ST_W+:ST_W] == `LROC_SLOT_FREE);
       assign dropping_vec[slot] = (state_flat[slot*ST_W+:ST_W] == `LROC_SLOT_DROPPING);
       assign reading_vec[slot]  = (state_flat[slot*ST_W+:ST_W] == `LROC_SLOT_READING);
+      assign requested_vec[slot] = (state_flat[slot*ST_W+:ST_W] == `LROC_SLOT_REQUESTED);
     end
   endgenerate
 
@@ -74,6 +94,10 @@ module lroc_trig_chk #(
   reg                         drain_open_reg;
   reg     [        N_COL-1:0] done_seen_reg;
   reg     [         TAGS-1:0] order_set;
+  reg     [    TAGS*ST_W-1:0] state_prev_reg;
+  reg     [        AGE_W-1:0] drain_age_reg;
+  reg                         env_ok_reg;
+  reg     [   TAGS*AGE_W-1:0] wait_reg;
   integer                     index;
   integer                     check;
 
@@ -81,9 +105,6 @@ module lroc_trig_chk #(
   wire    [        TAG_W-1:0] ev_tag;
   wire    [        TAG_W-1:0] rel_tag_now;
   wire    [        TAG_W-1:0] after_tag;
-  wire    [        TAG_W-1:0] tb_tag;
-  wire    [        TAG_W-1:0] op_tag;
-  wire    [              2:0] op;
   wire                        cw_written;
   wire                        cmd_pulse;
 
@@ -91,9 +112,6 @@ module lroc_trig_chk #(
   assign ev_tag      = m_ev_desc[`LROC_EVD_TAG];
   assign rel_tag_now = s_trig_valid ? s_trig_tag : next_tag;
   assign after_tag   = next_tag + TAG_ONE;
-  assign tb_tag      = cw_trig[`LROC_CW_TB_TAG];
-  assign op_tag      = cw_trig[`LROC_CW_OP_TAG];
-  assign op          = cw_trig[`LROC_CW_OP];
   assign cw_written  = (phase_prev_reg == `LROC_PHASE_CW);
   assign cmd_pulse   = s_trig_valid | s_req_valid | clear | ecr | inj_trig;
 
@@ -119,6 +137,10 @@ module lroc_trig_chk #(
       phase_prev_reg  <= `LROC_PHASE_LAST;
       drain_open_reg  <= 1'b0;
       done_seen_reg   <= {N_COL{1'b0}};
+      state_prev_reg  <= {TAGS{`LROC_SLOT_FREE}};
+      drain_age_reg   <= {AGE_W{1'b0}};
+      env_ok_reg      <= 1'b1;
+      wait_reg        <= {TAGS * AGE_W{1'b0}};
     end else begin
       free_prev_reg   <= free_vec;
       queued_prev_reg <= queued_vec;
@@ -174,6 +196,22 @@ module lroc_trig_chk #(
           done_seen_reg <= done_seen_reg | col_done;
         end
       end
+
+      // crossings of the open drain, and of each slot in Requested
+      state_prev_reg <= state_flat;
+      if (cw_written & (op == `LROC_OP_DRAIN)) begin
+        drain_age_reg <= {AGE_W{1'b0}};
+      end else if ((bx_phase == PH_FIRST) & drain_open_reg & (drain_age_reg <= DRAIN_MAX)) begin
+        drain_age_reg <= drain_age_reg + AGE_ONE;
+      end
+      env_ok_reg <= env_ok_reg & ~rst_bx_per & (drain_age_reg <= DRAIN_MAX);
+      for (index = 0; index < TAGS; index = index + 1) begin
+        if (~requested_vec[index]) begin
+          wait_reg[index*AGE_W+:AGE_W] <= {AGE_W{1'b0}};
+        end else if ((bx_phase == PH_FIRST) & (wait_reg[index*AGE_W+:AGE_W] <= AGE_MAX)) begin
+          wait_reg[index*AGE_W+:AGE_W] <= wait_reg[index*AGE_W+:AGE_W] + AGE_ONE;
+        end
+      end
     end
   end
 
@@ -182,7 +220,11 @@ module lroc_trig_chk #(
   // ---------------------------------------------------------------------------
   reg [TAGS-1:0] order_ok;
   reg [TAGS-1:0] leave_ok;
+  reg [TAGS-1:0] step_ok;
+  reg [TAGS-1:0] wait_ok;
   reg [ORDER_W-1:0] age;
+  reg [ST_W-1:0] from;
+  reg [ST_W-1:0] to;
 
   always @* begin
     for (check = 0; check < TAGS; check = check + 1) begin
@@ -192,6 +234,26 @@ module lroc_trig_chk #(
           (age == {ORDER_W{1'b0}}) | age[ORDER_W-1];
       leave_ok[check] = ~free_prev_reg[check] | free_vec[check] |
           (rel_reg & (rel_tag_reg == check[TAG_W-1:0]));
+      wait_ok[check] = (wait_reg[check*AGE_W+:AGE_W] <= AGE_MAX);
+
+      // slot steps of the specification
+      from = state_prev_reg[check*ST_W+:ST_W];
+      to = state_flat[check*ST_W+:ST_W];
+      case (from)
+        `LROC_SLOT_FREE:      step_ok[check] = (to == `LROC_SLOT_FREE) | (to == `LROC_SLOT_PENDING);
+        `LROC_SLOT_PENDING:
+        step_ok[check] = (to == `LROC_SLOT_PENDING) | (to == `LROC_SLOT_TAGGED) |
+            (to == `LROC_SLOT_REQUESTED) | (to == `LROC_SLOT_READING) | (to == `LROC_SLOT_FREE);
+        `LROC_SLOT_TAGGED:
+        step_ok[check] = (to == `LROC_SLOT_TAGGED) | (to == `LROC_SLOT_REQUESTED) |
+            (to == `LROC_SLOT_DROPPING) | (to == `LROC_SLOT_FREE);
+        `LROC_SLOT_REQUESTED:
+        step_ok[check] = (to == `LROC_SLOT_REQUESTED) | (to == `LROC_SLOT_READING) |
+            (to == `LROC_SLOT_FREE);
+        `LROC_SLOT_READING:   step_ok[check] = (to == `LROC_SLOT_READING) | (to == `LROC_SLOT_FREE);
+        `LROC_SLOT_DROPPING:  step_ok[check] = (to == `LROC_SLOT_DROPPING) | (to == `LROC_SLOT_FREE);
+        default:              step_ok[check] = 1'b0;
+      endcase
     end
   end
 
@@ -209,7 +271,7 @@ module lroc_trig_chk #(
 
   assign busy_ok      = (bx_phase != PH_FIRST) | (phase_prev_reg != `LROC_PHASE_LAST) | (busy == busy_exp_reg);
   assign busy_edge_ok = (busy == busy_prev_reg) | (bx_phase == PH_FIRST);
-  assign tb_ok = ~cw_written | ~cw_trig[`LROC_CW_TB_VALID] |
+  assign tb_ok = ~cw_written | ~tb_valid |
       ~(free_vec[tb_tag] | dropping_vec[tb_tag] | reading_vec[tb_tag]);
   assign op_ok = ~cw_written | (op == `LROC_OP_NONE) | (op == `LROC_OP_DROP_ALL) |
       (op == `LROC_OP_DROP_ALL_BUT) | ((op == `LROC_OP_DRAIN) & reading_vec[op_tag]) |
@@ -226,20 +288,22 @@ module lroc_trig_chk #(
   // Properties
   // ---------------------------------------------------------------------------
 `ifdef FORMAL
-  always @(posedge clk_per) begin
+  always @* begin
     if (!rst_per) begin
-      assert (&order_ok);
-      assert (busy_ok);
-      assert (busy_edge_ok);
-      assert (tb_ok);
-      assert (op_ok);
-      assert (&leave_ok);
-      assert (cw_hold_ok);
-      assert (drain_ok);
-      assert (done_ok);
-      assert (hold_ok);
-      assert (valid_ok);
-      assert (builder_ok);
+      f_order : assert (&order_ok);
+      f_busy_rule : assert (busy_ok);
+      f_busy_edge : assert (busy_edge_ok);
+      f_tb_slot : assert (tb_ok);
+      f_op_slot : assert (op_ok);
+      f_leave_free : assert (&leave_ok);
+      f_slot_step : assert (&step_ok);
+      f_read_bound : assert (!env_ok_reg || (&wait_ok));
+      f_cw_hold : assert (cw_hold_ok);
+      f_one_drain : assert (drain_ok);
+      f_done_drain : assert (done_ok);
+      f_ev_hold : assert (hold_ok);
+      f_ev_reading : assert (valid_ok);
+      f_builder : assert (builder_ok);
       assume (cmd_ok);
     end
   end
@@ -267,6 +331,14 @@ module lroc_trig_chk #(
   a_leave_free :
   assert property (@(posedge clk_per) disable iff (rst_per) &leave_ok)
   else $error("slot left Free without a trigger");
+
+  a_slot_step :
+  assert property (@(posedge clk_per) disable iff (rst_per) &step_ok)
+  else $error("slot took a step that the slot states do not allow");
+
+  a_read_bound :
+  assert property (@(posedge clk_per) disable iff (rst_per) !env_ok_reg || (&wait_ok))
+  else $error("Requested slot not read within the bound");
 
   a_cw_hold :
   assert property (@(posedge clk_per) disable iff (rst_per) cw_hold_ok)
@@ -314,6 +386,10 @@ bind lroc_trig lroc_trig_chk #(
     .inj_trig    (inj_trig),
     .col_done    (col_done),
     .cw_trig     (cw_trig),
+    .tb_valid    (tb_valid),
+    .tb_tag      (tb_tag),
+    .op          (op),
+    .op_tag      (op_tag),
     .m_ev_valid  (m_ev_valid),
     .m_ev_desc   (m_ev_desc),
     .m_ev_ready  (m_ev_ready),
