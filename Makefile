@@ -1,5 +1,5 @@
 # =============================================================================
-# Makefile : lint, tests, elaboration check and protocol models
+# Makefile : lint, tests, elaboration check, protocol models and proofs
 # =============================================================================
 SHELL         := bash
 .SHELLFLAGS   := -o pipefail -c
@@ -10,6 +10,7 @@ NPROC         ?= $(shell nproc)
 TOP           := lroc_top
 WAIVERS       := rtl/lint_waivers.vlt
 MODEL_TIMEOUT ?= 300
+FORMAL_TIMEOUT ?= 1800
 TEST_LIST     ?= dv/tests.list
 
 # -----------------------------------------------------------------------------
@@ -22,7 +23,7 @@ LIST_layout   := rtl/lroc_layout.f
 # -----------------------------------------------------------------------------
 # Open tools
 # -----------------------------------------------------------------------------
-OPEN_TOOLS    := verilator slang verible-verilog-format verible-verilog-lint
+OPEN_TOOLS    := verilator slang verible-verilog-format verible-verilog-lint sby yosys
 VERILATOR_LINT = verilator --cc --hierarchical -Wall --quiet -j $(NPROC) \
                  +1364-2005ext+v
 SLANG_LINT     = slang --quiet --std 1364-2005 -Wextra -Wconversion -Wpedantic \
@@ -33,7 +34,7 @@ include dv/mutants/mutants.mk
 
 export NPROC
 
-.PHONY: ci lint elab test model tools clean
+.PHONY: ci lint elab test model formal tools clean
 
 # -----------------------------------------------------------------------------
 # Continuous integration
@@ -99,6 +100,41 @@ $(MODELS:model/%.m=model-%): model-%: model/%.m
 	  exit $$status
 	@grep -Eq '^\s*[0-9]+ states, [0-9]+ rules fired' $(BUILD)/model/$*.log || \
 	  { echo "model $*: no state count in the log"; exit 1; }
+
+# -----------------------------------------------------------------------------
+# Formal proofs
+# -----------------------------------------------------------------------------
+# A proof that passes leaves a marker and runs again only when a source
+# changes. The summary gives one line per proof with its mode, depth and
+# engine as written in its .sby file.
+PROOFS         := $(basename $(notdir $(wildcard formal/*.sby)))
+FORMAL_SOURCES := $(wildcard rtl/*.v rtl/*.vh rtl/lib/*.v dv/checkers/*.sv formal/*.sv)
+
+formal:
+	@test -n "$(PROOFS)" || { echo "formal: no formal/*.sby to run"; exit 1; }
+	@$(MAKE) -k $(PROOFS:%=$(BUILD)/formal/%.pass) || true
+	@status=0; \
+	for proof in $(PROOFS); do \
+	  file=formal/$$proof.sby; \
+	  result=$$(awk 'NR == 1 {print $$1}' $(BUILD)/formal/$$proof/status 2> /dev/null); \
+	  [[ -f $(BUILD)/formal/$$proof.pass ]] || [[ $$result != PASS ]] || result=; \
+	  mode=$$(awk '$$1 == "mode" {print $$2}' $$file); \
+	  depth=$$(awk '$$1 == "depth" {print $$2}' $$file); \
+	  engine=$$(awk '/^\[engines\]/ {getline; print; exit}' $$file); \
+	  [[ $$result == PASS ]] || status=1; \
+	  printf '%-12s %-7s %-6s %-6s %-14s %s\n' $$proof "$${result:-ERROR}" "$$mode" \
+	    "$${depth:--}" "$$engine" "$$(sed -n '2s/^# [^:]*: //p' $$file)"; \
+	done; \
+	exit $$status
+
+$(BUILD)/formal/%.pass: formal/%.sby $(FORMAL_SOURCES)
+	@mkdir -p $(BUILD)/formal
+	@rm -f $@
+	@cd formal && timeout $(FORMAL_TIMEOUT) sby -f -d ../$(BUILD)/formal/$* $*.sby \
+	  > ../$(BUILD)/formal/$*.log 2>&1; \
+	  status=$$?; ((status != 124)) || echo "formal $*: stopped after $(FORMAL_TIMEOUT) s"; \
+	  exit $$status
+	@touch $@
 
 # -----------------------------------------------------------------------------
 # Housekeeping

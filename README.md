@@ -63,6 +63,7 @@ sees the registers through `sw/lroc_regs.h`.
 | `dv/checkers/` | bound assertion checkers |
 | `dv/mutants/` | drawn RTL faults and the script that runs them |
 | `model/` | Murphi models of the slot protocol and the drain pipeline |
+| `formal/` | SymbiYosys proofs of the region buffer and the trigger table, with the trigger table's wrapper |
 | `doc/` | specification and design documents |
 | `tools/` | commands of the synthesis tool and the simulator, with their versions (`tools/README.rst`) |
 
@@ -77,6 +78,7 @@ The targets can also be run one at a time.
 | `make elab` | the synthesis tool's elaboration check for latches, loops and undriven or multiply driven nets |
 | `make test` | every test in `dv/tests.list`, ending with a line `N passed, N failed` |
 | `make model` | the Murphi models (Debian package rumur), outside CI |
+| `make formal` | the SymbiYosys proofs, one line per property, outside CI |
 
 ## Measured results
 
