@@ -229,7 +229,7 @@ module lroc_trig_chk #(
   always @* begin
     for (check = 0; check < TAGS; check = check + 1) begin
       age = order_reg[ev_tag*ORDER_W+:ORDER_W] - order_reg[check*ORDER_W+:ORDER_W];
-      order_ok[check] = ~handshake | (check == ev_tag) | ~queued_vec[check] | order_set[check] |
+      order_ok[check] = ~handshake | (check[TAG_W-1:0] == ev_tag) | ~queued_vec[check] | order_set[check] |
           emitted_reg[check] |
           (age == {ORDER_W{1'b0}}) | age[ORDER_W-1];
       leave_ok[check] = ~free_prev_reg[check] | free_vec[check] |
