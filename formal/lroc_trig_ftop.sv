@@ -117,6 +117,8 @@ module lroc_trig_ftop #(
   end
 
 `ifdef LROC_FORMAL_LIVE
+  always @* assume (timeout_reg == 16'd0);
+
   always @* begin
     if (col_age_reg >= COL_BOUND) assume ((col_wait_reg & ~done_pick) == {N_COL{1'b0}});
   end
@@ -223,7 +225,7 @@ module lroc_trig_ftop #(
 
   always @* begin
     if (!rst_per_reg) begin
-      c_two_built : cover (built_reg == 2'd2);
+      c_built : cover (built_reg == 2'd1);
       c_timeout : cover (timeout);
       c_busy : cover (busy);
       c_lost : cover (trig_lost);

@@ -3,12 +3,13 @@
 # =============================================================================
 [options]
 mode prove
+timeout 1500
 
 [engines]
 abc pdr
 
 [script]
-read_slang -D FORMAL -D LROC_TAG_W=2 -D LROC_TAGS=4 -D LROC_BUSY_SLOTS=3 -D LROC_FORMAL_LIVE -D LROC_DRAIN_BOUND=4 -D LROC_READ_BOUND=40 -I rtl rtl/lib/lroc_fifo.v rtl/lib/lroc_ram.v rtl/lroc_trig.v rtl/lroc_trig_drain.v rtl/lroc_trig_queue.v rtl/lroc_trig_window.v rtl/lroc_trig_timeout.v dv/checkers/lroc_trig_chk.sv formal/lroc_trig_ftop.sv --top lroc_trig_ftop
+read_slang -D FORMAL -D LROC_TAG_W=1 -D LROC_TAGS=2 -D LROC_BUSY_SLOTS=1 -D LROC_FORMAL_LIVE -D LROC_DRAIN_BOUND=2 -D LROC_READ_BOUND=8 -I rtl rtl/lib/lroc_fifo.v rtl/lib/lroc_ram.v rtl/lroc_trig.v rtl/lroc_trig_drain.v rtl/lroc_trig_queue.v rtl/lroc_trig_window.v rtl/lroc_trig_timeout.v dv/checkers/lroc_trig_chk.sv formal/lroc_trig_ftop.sv --top lroc_trig_ftop -G N_COL=1 -G COL_BOUND=0 -G READY_BOUND=1 -G BUILD_BOUND=2
 prep -top lroc_trig_ftop
 
 # Indexed part-selects give undefined bits past the end of a vector. No

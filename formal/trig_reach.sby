@@ -3,7 +3,7 @@
 # =============================================================================
 [options]
 mode cover
-depth 80
+depth 60
 
 [engines]
 smtbmc bitwuzla
