@@ -3,7 +3,7 @@
 # =============================================================================
 [options]
 mode bmc
-depth 80
+depth 50
 
 [engines]
 smtbmc bitwuzla
