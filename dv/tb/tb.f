@@ -3,3 +3,4 @@
 +incdir+dv/tb
 dv/tb/lroc_tb_pkg.sv
 dv/tb/lroc_tb.sv
+dv/checkers/lroc_trig_chk.sv
