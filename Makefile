@@ -122,7 +122,7 @@ formal:
 	  depth=$$(awk '$$1 == "depth" {print $$2}' $$file); \
 	  engine=$$(awk '/^\[engines\]/ {getline; print; exit}' $$file); \
 	  [[ $$result == PASS ]] || status=1; \
-	  printf '%-12s %-7s %-6s %-6s %-14s %s\n' $$proof "$${result:-ERROR}" "$$mode" \
+	  printf '%-12s %-7s %-6s %-6s %-16s %s\n' $$proof "$${result:-ERROR}" "$$mode" \
 	    "$${depth:--}" "$$engine" "$$(sed -n '2s/^# [^:]*: //p' $$file)"; \
 	done; \
 	exit $$status

@@ -177,3 +177,94 @@ below. None of them has a directed test yet. They belong to the trigger-table te
 5  Right after a clear, entries still hold the tag of a slot that is   Accepted: the drop in crossing ``F+6`` removes them
    already Free, for one crossing.                                     (interface 5.8), and the invariant allows it.
 == =================================================================== ==================================================
+
+5 Formal proofs
+===============
+
+5.1 Setup
+---------
+
+``make formal`` runs SymbiYosys on the files in ``formal/``, one ``.sby`` file per property, outside
+CI. Every proof reads the RTL as it is, with sizes reduced through the ``ifndef`` macros of
+``lroc_defs.vh``, and proves the ``FORMAL`` forms of the assertions in the bound checkers. The
+simulators check the concurrent forms of the same properties. A proof that fails, ends undecided or
+times out fails the target, and the target prints one line per proof with its result, mode, depth and
+engine. A proof that passed runs again only when a source changes.
+
+The region-buffer proofs run on one ``lroc_region`` at full size (six entries, 9-bit stamps, 6-bit
+tags). Every input is free after a reset in the first crossing, so the latency, tag bus, tag
+operations, reloads, masking and drain signals take any value in any crossing.
+
+The trigger-table proofs run on ``lroc_trig`` inside ``formal/lroc_trig_ftop.sv``. The wrapper
+supplies a phase count that starts at any value, resets that change only at a crossing edge with the
+periphery reset asserted in the first crossing, commands only in phase 2, register values that
+change only with a command, and two models. The column model raises ``done`` for one whole crossing,
+once per drain and column, from the second crossing after the drain was written, and forgets the
+drain on a matrix reset. The builder model ends or caps only an event that it has taken. Both models
+may wait for ever, except in the read bound.
+
+A proof may carry a helper assertion of its unit when induction needs one, and the helper is proved
+with it.
+
+5.2 Read bound
+--------------
+
+The read bound is proved on 2 slots and one column under the following assumptions, which the
+wrapper makes with ``LROC_FORMAL_LIVE``:
+
+* no reset after the first crossing, and ``TIMEOUT`` is 0;
+* the column raises ``done`` in the second crossing after the drain was written;
+* the builder takes an offered event by the second cycle of the offer, and ends it by the third cycle
+  after taking it.
+
+The checker counts the crossings in which each slot is Requested, and asserts that no count exceeds
+``LROC_READ_BOUND`` while every drain has closed within ``LROC_DRAIN_BOUND`` crossings and no matrix
+reset has occurred. The proof uses 2 and 8 crossings. In simulation the bounds default to 2,400
+crossings per drain and ``64 * 2,402`` crossings.
+
+5.3 Results
+-----------
+
+The proofs and their results from ``make formal`` are listed below. A bounded proof found no failure
+within the given number of ``clk_per`` cycles from reset (ten to a crossing). The two reach runs cover
+the cases that the proofs depend on (a tagged entry, a grant, a drop, a loss and a full buffer, and a
+built event, a timeout, busy, a lost trigger and a request-mode event) to show that the assumptions
+leave them reachable.
+
+== ==================================== ============== ========================= ================ ==========================
+#  Property (assertions)                Proof          Unit and size             Engine           Result
+== ==================================== ============== ========================= ================ ==========================
+1  Entry never Free and Tagged          entry_state    ``lroc_region``, one      smtbmc yices,    Proved
+   (``f_state_legal``, ``f_free_view``,                region, full size         k-induction 4
+   ``f_tagged_no_hit``)
+2  Tag only inside the window           tag_window     as 1                      as 1             Proved
+   (``f_tag_window``, ``f_tag_taken``,
+   ``f_tag_dropped``)
+3  Hit drained once, dropped or         hit_once       as 1                      as 1             Proved
+   counted (``f_grant_free``,
+   ``f_grant_once``, ``f_drop_count``,
+   ``f_loss_count``)
+4  Slot steps of interface 5.4          slot_step      ``lroc_trig``, 4 slots,   smtbmc bitwuzla, No failure in 50 cycles
+   (``f_slot_step``)                                   2 columns                 bounded
+5  Free left only by a trigger          leave_free     as 4                      as 4             No failure in 50 cycles
+   (``f_leave_free``)
+6  Events offered in request order      emit_order     as 4                      as 4             No failure in 50 cycles
+   (``f_order``, ``f_ev_reading``,
+   ``f_ev_hold``)
+7  Busy from its two conditions         busy_rule      as 4                      abc pdr          Proved
+   (``f_busy_rule``, ``f_busy_edge``)
+8  Requested slot read within 8         read_bound     ``lroc_trig``, 2 slots,   abc pdr          Undecided,
+   crossings (``f_read_bound``)                        1 column                                   stopped after 1,500 s
+-- Region cases reached                 region_reach   as 1                      smtbmc yices,    All 5 reached
+                                                                                 cover 12
+-- Trigger-table cases reached          trig_reach     as 4                      smtbmc bitwuzla, All 5 reached
+                                                                                 cover 60
+== ==================================== ============== ========================= ================ ==========================
+
+The slot steps, Free exits and emission order depend on the request queue and the timeout list, which
+are held in arrays. Neither the property-directed engine nor induction closed on them in the five to
+fifteen minutes tried at 2 and 4 slots, so they are proved to a depth of five crossings from reset.
+The read bound was left undecided by the property-directed engine, so it fails ``make formal``. The
+concurrent forms of all eight properties passed in the top-level tests that were run with the
+trigger-table checker bound (the three two-column tests, ``top_smoke`` and ``top_reset_matrix``), and
+in the region and core-column tests.

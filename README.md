@@ -135,8 +135,12 @@ Every feature not yet built, test not yet passing and check not yet run is liste
   CI. Most of it is the full-matrix Verilator build, which gets two compile jobs while the unit
   testbenches build beside it.
 - `make synth`, `make pnr`, the equivalence checks and the netlist test are not yet written.
-- Line and branch coverage and the SymbiYosys proofs are not yet part of CI. Of the 30 planted faults,
-  25 are not yet run in CI (see above).
+- Line and branch coverage is not yet part of CI, and the SymbiYosys proofs run only with
+  `make formal`, outside CI. Of the 30 planted faults, 25 are not yet run in CI (see above).
+- The trigger-table slot steps, Free exits and emission order are proved only to five crossings from
+  reset, and the read-bound proof ends undecided, so `make formal` fails on it (`doc/design.rst`
+  section 5). Only two-column and two full-matrix top-level tests have been run with the
+  trigger-table checker bound.
 - No check yet shows that the three copies of each voted register survive synthesis.
 - No test yet applies a reset pulse shorter than a crossing at the top level.
 - The simulator marks its random start state as a trial feature in the version used (see `tools/README.rst`).
