@@ -63,6 +63,7 @@ sees the registers through `sw/lroc_regs.h`.
 | `dv/checkers/` | bound assertion checkers |
 | `dv/mutants/` | drawn RTL faults and the script that runs them |
 | `model/` | Murphi models of the slot protocol and the drain pipeline |
+| `formal/` | SymbiYosys proofs of the region buffer and the trigger table, with the trigger table's wrapper |
 | `doc/` | specification and design documents |
 | `tools/` | commands of the synthesis tool and the simulator, with their versions (`tools/README.rst`) |
 
@@ -77,6 +78,7 @@ The targets can also be run one at a time.
 | `make elab` | the synthesis tool's elaboration check for latches, loops and undriven or multiply driven nets |
 | `make test` | every test in `dv/tests.list`, ending with a line `N passed, N failed` |
 | `make model` | the Murphi models (Debian package rumur), outside CI |
+| `make formal` | the SymbiYosys proofs, one line per property, outside CI |
 
 ## Measured results
 
@@ -136,8 +138,12 @@ Every feature not yet built, test not yet passing and check not yet run is liste
   CI. Most of it is the full-matrix Verilator build, which gets two compile jobs while the unit
   testbenches build beside it.
 - `make synth`, `make pnr`, the equivalence checks and the netlist test are not yet written.
-- Line and branch coverage and the SymbiYosys proofs are not yet part of CI. Of the 30 planted faults,
-  25 are not yet run in CI (see above).
+- Line and branch coverage is not yet part of CI, and the SymbiYosys proofs run only with
+  `make formal`, outside CI. Of the 30 planted faults, 25 are not yet run in CI (see above).
+- The trigger-table slot steps, Free exits and emission order are proved only to five crossings from
+  reset, and the read-bound proof ends undecided, so `make formal` fails on it (`doc/design.rst`
+  section 5). Only two-column and two full-matrix top-level tests have been run with the
+  trigger-table checker bound.
 - No check yet shows that the three copies of each voted register survive synthesis.
 - No test yet applies a reset pulse shorter than a crossing at the top level.
 - The simulator marks its random start state as a trial feature in the version used (see `tools/README.rst`).
