@@ -53,7 +53,7 @@ The findings of the first review are listed in the following table.
      - Hit cap 32 with 200 noisy entries in one column: the cap bounds no latency.
      - medium
      - The cap drops the tag in the regions, dropped counts return in the end markers and the trailer.
-     - ``trig_cap_then_event`` checks the drop and the next drain at the table. Top-level capped-event test: not yet written.
+     - ``trig_cap_then_event`` checks the drop and the next drain at the table. ``top2_err_hit_cap``: a capped event of 60 hits sends 6, and the next event's first block leaves within 16 crossings of its frame.
    * - 7
      - One-crossing event closed on block boundaries averages about 216 bits, over 200.
      - high
@@ -73,7 +73,7 @@ The findings of the first review are listed in the following table.
      - Builder read loop is about 19 logic levels at 400 MHz.
      - medium
      - Registered end-of-column heads and marker status.
-     - Synthesis timing of the builder and end-of-column FIFO: not yet run.
+     - ``make synth``: no negative slack at the slow corner with the periphery at 400 MHz. The layout has not been run.
    * - 11
      - Two-column layout of about 0.7 million cells has no stated run time.
      - low
@@ -103,24 +103,24 @@ The cases found by reading the plan a second time are listed below.
      - An automatic injection trigger takes a tag the controller does not count, and tag adoption moves the event count by 63 instead of -1.
      - high
      - The injection trigger takes the next tag and count in its release crossing and the controller counts it (interface 5.11). The adoption difference is signed (interface 5.3).
-     - Top-level injection test: not yet written.
+     - ``top2_svc_inj_counted`` (the controller counts the injection trigger and the next command trigger matches) and ``top2_svc_inj_uncounted`` (adoption of a tag one behind gives the event count minus one).
    * - 3
      - Synthesis can merge the three copies of a voted register into one flop, with every check still passing.
      - high
      - The copies are marked to be kept. A count of the copies in the netlist and an upset test on the netlist are needed.
-     - Netlist check: not yet run, listed as a known issue.
+     - ``make synth`` counts three kept flops for each of the 172 voted bits in the chip netlist. The single-copy upset test on the netlist is not yet run and is listed as a known issue.
    * - 4
      - Hits erased by a matrix reset vanish from events triggered after it, with no flag.
      - medium
      - Gap flag in the header of every trigger whose window starts before the stamps were valid again (interface 3.2, 6.2).
-     - ``top_reset_matrix`` and ``top_reset_periphery`` check the gap flag against the reference model.
+     - ``top_reset_matrix``, ``top_reset_periphery``, ``top2_err_reset_matrix`` and ``top2_err_reset_periphery`` check the gap flag against the reference model.
    * - 5
      - A stamp reload that corrects a region moves its stored hits into another event, and the desync flag has already cleared.
      - medium
      - A reload that changes a region's stamp frees its untagged entries and counts them as losses. Desync stays set for one effective latency after the reload. A latency write frees every untagged entry and sets the gap flag (interface 8.3).
-     - ``region_reload``.
+     - ``region_reload``, ``top2_err_desync_resync`` (upset stamp, resync by BCR, losses counted, desync status held one effective latency) and ``top2_err_latency_write``.
    * - 6
      - A periphery reset pulse shorter than a crossing is never seen by the matrix domain.
      - high
      - Reset pins are caught by asynchronously cleared flops in ``clk_bx`` and every internal reset lasts at least two crossings in both domains (interface 3.2).
-     - Top-level test with a pulse shorter than a crossing: not yet written.
+     - ``top2_err_short_reset_per``, ``top2_err_short_reset_bx``, ``top_err_short_reset_per`` and ``top_err_short_reset_bx`` (a 1 ns pulse between clock edges on each pin).
