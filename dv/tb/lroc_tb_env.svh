@@ -243,10 +243,10 @@ class lroc_env;
       monitor.events.delete();
     end
 
-    // lanes: LANES written
-    if (model.lanes_changed == n) merge.restart(model.active_lanes());
-
+    // The LANES write is executed by the model step, so the merge restarts
+    // after it, in the crossing the write takes effect.
     model.step(n);
+    if (model.lanes_changed == n) merge.restart(model.active_lanes());
   endfunction
 
   // ---------------------------------------------------------------------------
