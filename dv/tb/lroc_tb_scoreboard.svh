@@ -20,6 +20,12 @@ class lroc_scoreboard;
   int        first_target    = 16;
   int        trailer_target  = 80;
 
+  // received events and register values, kept for the target runs
+  bit            keep_events = 1'b0;
+  lroc_trigger   kept_triggers[$];
+  lroc_event_rec kept_events[$];
+  int            read_values[int];
+
   function new(lroc_model model);
     this.model = model;
   endfunction
@@ -39,6 +45,10 @@ class lroc_scoreboard;
     trig = model.emit_queue[next_event++];
     compare(trig, got);
     figures(trig, got);
+    if (keep_events) begin
+      kept_triggers.push_back(trig);
+      kept_events.push_back(got);
+    end
     model.event_received(trig, n);
     events_checked++;
   endfunction
@@ -170,6 +180,7 @@ class lroc_scoreboard;
     end
     r = model.reg_reads[next_read++];
     reads_checked++;
+    read_values[block.address] = block.data;
     if (block.address != r.address) begin
       lroc_report::error($sformatf("register block for address %h, expected %h", block.address,
                                    r.address));
