@@ -3,11 +3,368 @@
 // =============================================================================
 
 // -----------------------------------------------------------------------------
+// Target run base
+// -----------------------------------------------------------------------------
+// Background clusters are drawn one crossing at a time, so the sensor holds
+// only the pulses in flight however long the run is.
+virtual class lroc_target_test extends lroc_test;
+  int      occupancy    = 1;
+  int      triggers     = 40;
+  int      window       = 1;
+  int      lanes        = 1;
+  bit      request_mode = 1'b0;
+  int      hits_from    = 32'h3FFF_FFFF;
+  int      hits_until   = -1;
+  int      trigger_at[$];
+  bit      reported     = 1'b0;
+  lroc_rng rng;
+
+  function new(string name);
+    super.new(name);
+    latency = `LROC_LATENCY_MAX;
+  endfunction
+
+  function void options();
+    int value;
+    void'($value$plusargs("OCCUPANCY=%d", occupancy));
+    void'($value$plusargs("TRIGGERS=%d", triggers));
+    void'($value$plusargs("WINDOW=%d", window));
+    void'($value$plusargs("LANES=%d", lanes));
+    if ($value$plusargs("MODE=%d", value)) request_mode = value[0];
+  endfunction
+
+  // Registers; returns the first crossing whose hits are stored under them.
+  function int configure();
+    int start;
+    int ready;
+    env.sb.check_targets = 1'b0;
+    env.sb.keep_events   = 1'b1;
+    start = env.command_ready(env.first_e);
+    ready = env.setup(latency, window);
+    if (lanes > 1) ready = lroc_env::max2(ready, env.write(`LROC_REG_LANES, lanes - 1, start) + 2);
+    if (request_mode) ready = lroc_env::max2(ready, env.write(`LROC_REG_MODE, 1, start) + 2);
+    rng = new(env.sensor.rng.next());
+    return ready;
+  endfunction
+
+  // Triggers at a mean gap, and the background their windows need.
+  function void poisson_triggers(int from, real mean_gap);
+    int t;
+    t = from + latency;
+    for (int k = 0; k < triggers; k++) begin
+      t += rng.exp_gap(mean_gap - 1.0);
+      env.trigger(t);
+      trigger_at.push_back(t);
+    end
+    background(from, t - latency + window);
+  endfunction
+
+  function void background(int from, int last);
+    hits_from  = from;
+    hits_until = last;
+    env.note(last + 20);
+    budget = last + latency + 4000;
+  endfunction
+
+  virtual function void on_crossing(int n);
+    if (n >= hits_from && n <= hits_until)
+      env.sensor.background(n, n, 1.0e-4 * real'(occupancy), 0.0);
+    if (phase == 2 && !reported) begin
+      reported = 1'b1;
+      complete();
+      report();
+    end
+  endfunction
+
+  pure virtual function void report();
+
+  // Every region-loss counter is read back, so the model's counts are
+  // compared for each column.
+  virtual function void end_reads(int from);
+    int list[$];
+    list = '{`LROC_REG_CNT_FRAMES, `LROC_REG_CNT_LOST, `LROC_REG_CNT_TAGERR,
+             `LROC_REG_CNT_REQERR, `LROC_REG_CNT_TIMEOUT, `LROC_REG_CNT_TRUNC,
+             `LROC_REG_EVCNT_LO, `LROC_REG_NEXT_TAG};
+    for (int c = 0; c < n_col(); c++) list.push_back(`LROC_REG_CNT_LOSS0 + c);
+    foreach (list[k]) from = env.read(list[k], from) + 15;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Checks and figures common to every run
+  // ---------------------------------------------------------------------------
+  function void complete();
+    if (env.sb.kept_events.size() != trigger_at.size())
+      lroc_report::error($sformatf("%0d events received for %0d triggers",
+                                   env.sb.kept_events.size(), trigger_at.size()));
+    if (env.model.lost_triggers != 0)
+      lroc_report::error($sformatf("%0d triggers lost", env.model.lost_triggers));
+    if (env.ctrl.withheld != 0)
+      lroc_report::error($sformatf("controller withheld %0d triggers on busy", env.ctrl.withheld));
+    $display("FIGURE run occupancy=%0d window=%0d lanes=%0d mode=%s latency=%0d triggers=%0d events=%0d hits=%0d",
+             occupancy, window, lanes, request_mode ? "request" : "automatic", latency,
+             trigger_at.size(), env.sb.kept_events.size(), env.sb.hits_checked);
+  endfunction
+
+  function int region_losses_read();
+    int sum;
+    sum = 0;
+    for (int c = 0; c < n_col(); c++) begin
+      if (!env.sb.read_values.exists(`LROC_REG_CNT_LOSS0 + c)) begin
+        lroc_report::error($sformatf("CNT_LOSS[%0d] was not read back", c));
+        continue;
+      end
+      sum += env.sb.read_values[`LROC_REG_CNT_LOSS0+c];
+    end
+    return sum;
+  endfunction
+
+  function int region_losses_model();
+    int sum;
+    sum = 0;
+    for (int c = 0; c < n_col(); c++) sum += env.model.cnt[`LROC_REG_CNT_LOSS0+c].total();
+    return sum;
+  endfunction
+
+  // record bits of one event as received, without sync headers
+  static function int record_bits(lroc_event_rec ev);
+    int bits;
+    bits = `LROC_HEADER_BITS + `LROC_TRAILER_BITS + (ev.tflags[2] ? `LROC_TRUNC_CNT_W : 0);
+    foreach (ev.hits[k])
+      bits += (ev.hits[k].abs_form ? 20 : 12) + ((ev.window > 1) ? 2 : 0) +
+          4 * popcount4(ev.hits[k].map);
+    return bits;
+  endfunction
+
+  function real mean_gap();
+    if (trigger_at.size() < 2) return 0.0;
+    return real'(trigger_at[$] - trigger_at[0]) / real'(trigger_at.size() - 1);
+  endfunction
+endclass
+
+// -----------------------------------------------------------------------------
+// First block within 16 crossings of the trigger or read-request frame
+// -----------------------------------------------------------------------------
+// Triggers are 100 to 160 crossings apart, so the lane is idle for each event.
+// In request mode each trigger is requested 1 to 30 crossings after its own
+// crossing, some while the window is still open.
+class lroc_test_target_first extends lroc_target_test;
+  localparam int TARGET = 16;
+  int request_last[int];
+
+  function new();
+    super.new("target_first_block");
+  endfunction
+
+  virtual function void build();
+    int h;
+    int t;
+    options();
+    h = configure();
+    t = h + latency;
+    for (int k = 0; k < triggers; k++) begin
+      t += rng.range(100, 160);
+      env.trigger(t);
+      trigger_at.push_back(t);
+    end
+    if (request_mode) begin
+      foreach (trigger_at[k]) begin
+        int first;
+        first = env.command(`LROC_CODE_READ_REQ, {4'b0000, 6'(k % 64)},
+                            trigger_at[k] + rng.range(1, 30)) - LROC_CMD_EFFECT;
+        request_last[trigger_at[k]] = env.ctrl.slot_last(env.ctrl.first_slot_from(first));
+      end
+    end
+    background(h, t - latency + window);
+  endfunction
+
+  virtual function void report();
+    int worst;
+    int worst_t;
+    int previous_trailer;
+    worst            = -1;
+    worst_t          = -1;
+    previous_trailer = -1000000;
+    foreach (env.sb.kept_events[k]) begin
+      lroc_trigger   trig;
+      lroc_event_rec ev;
+      int            reference;
+      int            first;
+      trig      = env.sb.kept_triggers[k];
+      ev        = env.sb.kept_events[k];
+      reference = trig.frame_last;
+      if (request_mode) begin
+        if (!request_last.exists(trig.t)) begin
+          lroc_report::error($sformatf("event for trigger %0d was never requested", trig.t));
+          continue;
+        end
+        if (request_last[trig.t] > reference) reference = request_last[trig.t];
+      end
+      if (previous_trailer >= reference)
+        lroc_report::error($sformatf("lane not idle for the event of trigger %0d", trig.t));
+      first = ev.first_block_crossing - reference;
+      if (first > worst) begin
+        worst   = first;
+        worst_t = trig.t;
+      end
+      previous_trailer = ev.trailer_crossing;
+    end
+    $display("FIGURE first_block_idle_max=%0d target=%0d events=%0d worst_trigger=%0d", worst,
+             TARGET, env.sb.kept_events.size(), worst_t);
+    if (worst > TARGET)
+      lroc_report::error($sformatf("first block %0d crossings after the frame, target %0d", worst,
+                                   TARGET));
+  endfunction
+endclass
+
+// -----------------------------------------------------------------------------
+// Trailer within 80 crossings of its trigger, no hit loss, event size
+// -----------------------------------------------------------------------------
+class lroc_test_target_trailer extends lroc_target_test;
+  localparam int TARGET     = 80;
+  localparam int SIZE_GUIDE = 200;
+
+  function new();
+    super.new("target_trailer");
+    triggers = 2000;
+  endfunction
+
+  virtual function void build();
+    options();
+    poisson_triggers(configure(), 40.0);
+  endfunction
+
+  virtual function void report();
+    int     worst;
+    int     worst_t;
+    int     worst_frame;
+    longint record_sum;
+    real    record_mean;
+    real    lane_mean;
+    real    share;
+    int     losses;
+    worst       = -1;
+    worst_t     = -1;
+    worst_frame = -1;
+    record_sum  = 0;
+    foreach (env.sb.kept_events[k]) begin
+      lroc_trigger   trig;
+      lroc_event_rec ev;
+      trig = env.sb.kept_triggers[k];
+      ev   = env.sb.kept_events[k];
+      if (ev.trailer_crossing - trig.t > worst) begin
+        worst   = ev.trailer_crossing - trig.t;
+        worst_t = trig.t;
+      end
+      if (ev.trailer_crossing - trig.frame_last > worst_frame)
+        worst_frame = ev.trailer_crossing - trig.frame_last;
+      record_sum += record_bits(ev);
+    end
+
+    // trailer latency
+    $display("FIGURE trailer_max=%0d target=%0d from_frame_max=%0d worst_trigger=%0d mean_gap=%0.1f",
+             worst, TARGET, worst_frame, worst_t, mean_gap());
+    if (worst > TARGET)
+      lroc_report::error($sformatf("trailer %0d crossings after its trigger, target %0d", worst,
+                                   TARGET));
+
+    // Event size: records with their share of sync headers, and the data
+    // blocks actually sent per event, which adds the padding of closed blocks.
+    if (env.sb.kept_events.size() > 0) begin
+      record_mean = real'(record_sum) * 66.0 / 64.0 / real'(env.sb.kept_events.size());
+      lane_mean   = 66.0 * real'(env.merge.data_blocks) / real'(env.sb.kept_events.size());
+      share       = 100.0 * lane_mean * 1.0e6 / (real'(`LROC_LANE_W) * 40.0e6);
+      $display("FIGURE event_bits_mean=%0.1f lane_bits_per_event=%0.1f guide=%0d lane_share_1mhz_percent=%0.1f",
+               record_mean, lane_mean, SIZE_GUIDE, share);
+    end
+
+    // no hit loss
+    losses = region_losses_read();
+    $display("FIGURE region_losses_chip=%0d region_losses_model=%0d hits_read=%0d", losses,
+             region_losses_model(), env.sb.hits_checked);
+    if (losses != 0 || region_losses_model() != 0)
+      lroc_report::error("hits lost at design occupancy");
+  endfunction
+endclass
+
+// -----------------------------------------------------------------------------
+// Region-overflow counts read from the chip against the model
+// -----------------------------------------------------------------------------
+class lroc_test_target_overflow extends lroc_target_test;
+  function new();
+    super.new("target_overflow");
+    occupancy = 3;
+    triggers  = 500;
+  endfunction
+
+  virtual function void build();
+    options();
+    poisson_triggers(configure(), 40.0);
+  endfunction
+
+  virtual function void report();
+    int chip;
+    int model;
+    int columns;
+    chip    = 0;
+    model   = 0;
+    columns = 0;
+    for (int c = 0; c < n_col(); c++) begin
+      int address;
+      int expected;
+      address  = `LROC_REG_CNT_LOSS0 + c;
+      expected = env.model.cnt[address].total();
+      if (expected > 16'hFFFF) expected = 16'hFFFF;
+      model += expected;
+      if (expected != 0) columns++;
+      if (!env.sb.read_values.exists(address)) begin
+        lroc_report::error($sformatf("CNT_LOSS[%0d] was not read back", c));
+        continue;
+      end
+      chip += env.sb.read_values[address];
+      if (env.sb.read_values[address] != expected)
+        lroc_report::error($sformatf("CNT_LOSS[%0d] reads %0d, model %0d", c,
+                                     env.sb.read_values[address], expected));
+    end
+    $display("FIGURE region_losses_chip=%0d region_losses_model=%0d columns_with_losses=%0d",
+             chip, model, columns);
+  endfunction
+endclass
+
+// -----------------------------------------------------------------------------
+// 1 MHz of triggers without busy
+// -----------------------------------------------------------------------------
+class lroc_test_target_busy extends lroc_target_test;
+  function new();
+    super.new("target_busy");
+    occupancy = 2;
+    window    = 4;
+    lanes     = 2;
+    triggers  = 1000;
+  endfunction
+
+  virtual function void build();
+    options();
+    poisson_triggers(configure(), 40.0);
+  endfunction
+
+  virtual function void report();
+    $display("FIGURE busy_crossings=%0d target=0 trailer_max=%0d mean_gap=%0.1f",
+             env.busy_count, env.sb.trailer_max, mean_gap());
+    if (env.busy_count != 0)
+      lroc_report::error($sformatf("busy_o high in %0d crossings", env.busy_count));
+  endfunction
+endclass
+
+// -----------------------------------------------------------------------------
 // Registry
 // -----------------------------------------------------------------------------
 class lroc_tests_targets;
   static function lroc_test create(string name);
     case (name)
+      "target_first_block": begin lroc_test_target_first t = new; return t; end
+      "target_trailer":     begin lroc_test_target_trailer t = new; return t; end
+      "target_overflow":    begin lroc_test_target_overflow t = new; return t; end
+      "target_busy":        begin lroc_test_target_busy t = new; return t; end
       default: return null;
     endcase
   endfunction
