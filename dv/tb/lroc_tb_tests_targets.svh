@@ -69,6 +69,9 @@ virtual class lroc_target_test extends lroc_test;
   virtual function void on_crossing(int n);
     if (n >= hits_from && n <= hits_until)
       env.sensor.background(n, n, 1.0e-4 * real'(occupancy), 0.0);
+    if (n > 0 && n % 10000 == 0)
+      lroc_report::info($sformatf("%0d events of %0d received", env.sb.kept_events.size(),
+                                  trigger_at.size()));
     if (phase == 2 && !reported) begin
       reported = 1'b1;
       complete();
