@@ -24,10 +24,10 @@ mkdir -p "$out/log" "$out/result"
 # -----------------------------------------------------------------------------
 # Test list
 # -----------------------------------------------------------------------------
-declare -a names=() sims=() tops=() lists=() bargs=() pargs=() seeds=() known=() dirs=()
+declare -a names=() sims=() tops=() lists=() bargs=() pargs=() seeds=() known=() limits=() dirs=()
 declare -A builds=() seen=()
 count=0
-while read -r t_name t_sim t_top t_list t_args t_plus t_seed t_status t_extra; do
+while read -r t_name t_sim t_top t_list t_args t_plus t_seed t_status t_limit t_extra; do
   [[ -z $t_name || $t_name == \#* ]] && continue
   [[ -z ${TEST_FILTER:-} || $t_name =~ $TEST_FILTER ]] || continue
   where="$list: test $t_name"
@@ -36,15 +36,19 @@ while read -r t_name t_sim t_top t_list t_args t_plus t_seed t_status t_extra; d
   [[ $t_sim == verilator || $t_sim == sim ]] || { echo "$where: unknown simulator '$t_sim'"; exit 2; }
   [[ -f $t_list ]] || { echo "$where: no file list '$t_list'"; exit 2; }
   [[ $t_seed =~ ^[1-9][0-9]*$ ]] || { echo "$where: seed must be a positive integer"; exit 2; }
-  [[ -z $t_status || $t_status == known ]] || { echo "$where: last column must be known"; exit 2; }
+  [[ -z $t_status || $t_status == known || $t_status == - ]] ||
+    { echo "$where: eighth column must be known or -"; exit 2; }
+  [[ -z $t_limit || $t_limit =~ ^[1-9][0-9]*$ ]] ||
+    { echo "$where: time limit must be a positive number of seconds"; exit 2; }
   [[ -z $t_extra ]] || { echo "$where: too many columns"; exit 2; }
+  [[ $t_status == - ]] && t_status=
   [[ $t_args == - ]] && t_args=
   [[ $t_plus == - ]] && t_plus=
 
   seen[$t_name]=1
   names[count]=$t_name sims[count]=$t_sim tops[count]=$t_top lists[count]=$t_list
   bargs[count]=${t_args//,/ } pargs[count]=${t_plus//,/ } seeds[count]=$t_seed
-  known[count]=$t_status dirs[count]=
+  known[count]=$t_status limits[count]=${t_limit:-$test_limit} dirs[count]=
   if [[ $t_sim == verilator ]]; then
     key=$(echo "$t_top $t_list ${bargs[count]}" | md5sum | cut -c1-12)
     dirs[count]=$build/sim/${t_top}_$key
@@ -61,9 +65,9 @@ throttle() { while (($(jobs -rp | wc -l) >= parallel)); do wait -n || true; done
 build_one() {
   local dir=$1 top=$2 flist=$3
   shift 3
-  local rc=0
+  local rc=0 t0=$SECONDS
   mkdir -p "$dir"
-  rm -f "$dir/ok"
+  rm -f "$dir/ok" "$dir/done"
   timeout --kill-after=10 "$build_limit" verilator --binary --timing --assert -O2 \
     -j "$build_jobs" --quiet --x-assign unique --x-initial unique --top-module "$top" \
     --Mdir "$dir" -f "$flist" rtl/lint_waivers.vlt "$@" > "$dir/build.log" 2>&1 || rc=$?
@@ -72,17 +76,10 @@ build_one() {
   elif ((rc == 124 || rc == 137)); then
     echo "build stopped after $build_limit s" >> "$dir/build.log"
   fi
+  echo "$((SECONDS - t0))" > "$dir/done"
 }
 
-build_start=$SECONDS
 build_jobs=$(((parallel + ${#builds[@]} - 1) / (${#builds[@]} > 0 ? ${#builds[@]} : 1)))
-for dir in "${!builds[@]}"; do
-  throttle
-  # shellcheck disable=SC2086
-  build_one "$dir" ${builds[$dir]} &
-done
-wait
-build_time=$((SECONDS - build_start))
 
 # -----------------------------------------------------------------------------
 # Runs
@@ -95,7 +92,7 @@ run_one() {
     verdict="fail: build failed, see ${dirs[i]}/build.log: $why"
   elif [[ ${sims[i]} == verilator ]]; then
     # shellcheck disable=SC2086
-    timeout --kill-after=10 "$test_limit" stdbuf -oL "${dirs[i]}/V${tops[i]}" \
+    timeout --kill-after=10 "${limits[i]}" stdbuf -oL "${dirs[i]}/V${tops[i]}" \
       +verilator+seed+"${seeds[i]}" +verilator+rand+reset+2 +seed="${seeds[i]}" ${pargs[i]} \
       > "$log" 2>&1 || rc=$?
   elif [[ -z ${SIM_RUN:-} ]]; then
@@ -104,13 +101,13 @@ run_one() {
     # SIM_RUN names these five
     local list=${lists[i]} args=${bargs[i]} top=${tops[i]} seed=${seeds[i]}
     local plusargs="+seed=${seeds[i]} ${pargs[i]}"
-    eval "timeout --kill-after=10 $test_limit $SIM_RUN" > "$log" 2>&1 || rc=$?
+    eval "timeout --kill-after=10 ${limits[i]} $SIM_RUN" > "$log" 2>&1 || rc=$?
   fi
 
   if [[ -n $verdict ]]; then
     echo "$verdict" >> "$log"
   elif ((rc == 124 || rc == 137)); then
-    verdict="fail: timed out after $test_limit s"
+    verdict="fail: timed out after ${limits[i]} s"
     echo "$verdict" >> "$log"
   elif grep -Eq "$fail_re" "$log"; then
     verdict="fail: $(grep -Em1 "$fail_re" "$log")"
@@ -124,11 +121,35 @@ run_one() {
   echo "$verdict ($((SECONDS - t0)) s)" > "$out/result/${names[i]}"
 }
 
-for ((i = 0; i < count; i++)); do
+# Builds start first and tests follow, longest time limit first, so the long
+# full-matrix runs overlap the Verilator builds. A Verilator test is started
+# once its build has ended.
+for dir in "${!builds[@]}"; do
   throttle
-  run_one "$i" &
+  # shellcheck disable=SC2086
+  build_one "$dir" ${builds[$dir]} &
+done
+
+mapfile -t waiting < <(for ((i = 0; i < count; i++)); do echo "${limits[i]} $i"; done |
+  sort -s -k1,1nr | cut -d' ' -f2)
+while ((${#waiting[@]} > 0)); do
+  later=()
+  for i in "${waiting[@]}"; do
+    if [[ ${sims[i]} == verilator && ! -f ${dirs[i]}/done ]]; then
+      later+=("$i")
+      continue
+    fi
+    throttle
+    run_one "$i" &
+  done
+  waiting=("${later[@]}")
+  ((${#waiting[@]} == 0)) || wait -n || true
 done
 wait
+build_time=0
+for dir in "${!builds[@]}"; do
+  ((build_time >= $(cat "$dir/done"))) || build_time=$(cat "$dir/done")
+done
 
 # -----------------------------------------------------------------------------
 # Summary
@@ -148,7 +169,7 @@ for ((i = 0; i < count; i++)); do
   printf '%-32s %s\n' "${names[i]}" "$result"
 done
 
-echo "test: ${#builds[@]} builds in $build_time s, $count tests in $((SECONDS - start)) s, logs in $out/log"
+echo "test: ${#builds[@]} builds (longest $build_time s), $count tests in $((SECONDS - start)) s, logs in $out/log"
 ((known_failing == 0)) || echo "known issues: $known_failing failing"
 echo "$passed passed, $failed failed"
 ((count > 0 && failed == 0))
