@@ -79,7 +79,10 @@ build_one() {
   echo "$((SECONDS - t0))" > "$dir/done"
 }
 
-build_jobs=$(((parallel + ${#builds[@]} - 1) / (${#builds[@]} > 0 ? ${#builds[@]} : 1)))
+# The unit builds end within a minute or two, so every build gets a compile
+# job per slot rather than a share, and the full-matrix build uses them all
+# once the others are done.
+build_jobs=$parallel
 
 # -----------------------------------------------------------------------------
 # Runs
