@@ -57,7 +57,14 @@ while read -r t_name t_sim t_top t_list t_args t_plus t_seed t_status t_limit t_
   count=$((count + 1))
 done < "$list"
 
-throttle() { while (($(jobs -rp | wc -l) >= parallel)); do wait -n || true; done; }
+# Only test runs count against the slots, since the builds run beside them.
+run_pids=()
+running() {
+  local count=0 pid
+  for pid in "${run_pids[@]}"; do kill -0 "$pid" 2> /dev/null && count=$((count + 1)); done
+  echo "$count"
+}
+throttle() { while (($(running) >= parallel)); do wait -n || true; done; }
 
 # -----------------------------------------------------------------------------
 # Verilator builds, one per distinct top, file list and build arguments
@@ -79,10 +86,10 @@ build_one() {
   echo "$((SECONDS - t0))" > "$dir/done"
 }
 
-# The unit builds end within a minute or two, so every build gets a compile
-# job per slot rather than a share, and the full-matrix build uses them all
-# once the others are done.
-build_jobs=$parallel
+# The builds run beside the tests with half the slots' worth of compile jobs
+# each, so a small machine is not held up by the full-matrix build before its
+# first test starts.
+build_jobs=$(((parallel + 1) / 2))
 
 # -----------------------------------------------------------------------------
 # Runs
@@ -128,7 +135,6 @@ run_one() {
 # full-matrix runs overlap the Verilator builds. A Verilator test is started
 # once its build has ended.
 for dir in "${!builds[@]}"; do
-  throttle
   # shellcheck disable=SC2086
   build_one "$dir" ${builds[$dir]} &
 done
@@ -144,6 +150,7 @@ while ((${#waiting[@]} > 0)); do
     fi
     throttle
     run_one "$i" &
+    run_pids+=($!)
   done
   waiting=("${later[@]}")
   ((${#waiting[@]} == 0)) || wait -n || true
