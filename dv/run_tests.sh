@@ -69,15 +69,32 @@ throttle() { while (($(running) >= parallel)); do wait -n || true; done; }
 # -----------------------------------------------------------------------------
 # Verilator builds, one per distinct top, file list and build arguments
 # -----------------------------------------------------------------------------
+# Verilator's hierarchical makefile gives each block's verilation as one rule
+# with two targets, so a parallel make can verilate a block twice at once into
+# one folder and archive its library half-written. The blocks are verilated by
+# a serial make first, and only the C++ compile runs in parallel.
+build_steps() {
+  local dir=$1 top=$2 jobs=$3
+  shift 3
+  verilator --cc --exe --main --timing --assert -O2 -j "$jobs" --quiet --x-assign unique \
+    --x-initial unique --top-module "$top" --Mdir "$dir" "$@" || return
+  if [[ -f $dir/V${top}_hier.mk ]]; then
+    make -C "$dir" -f "V${top}_hier.mk" -s --no-print-directory hier_verilation || return
+    make -C "$dir" -f "V${top}_hier.mk" -s --no-print-directory -j "$jobs" hier_build
+  else
+    make -C "$dir" -f "V${top}.mk" -s --no-print-directory -j "$jobs"
+  fi
+}
+export -f build_steps
+
 build_one() {
   local dir=$1 top=$2 flist=$3
   shift 3
   local rc=0 t0=$SECONDS
   mkdir -p "$dir"
   rm -f "$dir/ok" "$dir/done"
-  timeout --kill-after=10 "$build_limit" verilator --binary --timing --assert -O2 \
-    -j "$build_jobs" --quiet --x-assign unique --x-initial unique --top-module "$top" \
-    --Mdir "$dir" -f "$flist" rtl/lint_waivers.vlt "$@" > "$dir/build.log" 2>&1 || rc=$?
+  timeout --kill-after=10 "$build_limit" bash -c 'build_steps "$@"' build "$dir" "$top" \
+    "$build_jobs" -f "$flist" rtl/lint_waivers.vlt "$@" > "$dir/build.log" 2>&1 || rc=$?
   if ((rc == 0)); then
     touch "$dir/ok"
   elif ((rc == 124 || rc == 137)); then
