@@ -58,7 +58,7 @@ The findings of the first review are listed in the following table.
      - One-crossing event closed on block boundaries averages about 216 bits, over 200.
      - high
      - Back-to-back packing, ToT of fired pixels only, hold of a partial block (interface 6.5).
-     - Design-occupancy run with the mean event size: not yet written.
+     - ``target_trailer``, which prints the mean event size at the default hold and its lane share.
    * - 8
      - 63 requests at twice occupancy, four-crossing windows: a 64-word FIFO stalls the columns.
      - medium
@@ -68,7 +68,8 @@ The findings of the first review are listed in the following table.
      - Full-matrix target runs overrun the CI time.
      - high
      - Sparse models, one full-matrix build configured at run time, target runs as parallel jobs.
-     - Build and run times in the README, from ``make test``.
+     - The ``target_*`` runs, started first and beside the Verilator builds by ``make test``. Build and
+       run times in the README.
    * - 10
      - Builder read loop is about 19 logic levels at 400 MHz.
      - medium
