@@ -43,6 +43,12 @@ class lroc_scoreboard;
   int        recent_bunch[int];
   int        recent_status[int];
 
+  // received events and register values, kept for the target runs
+  bit            keep_events = 1'b0;
+  lroc_trigger   kept_triggers[$];
+  lroc_event_rec kept_events[$];
+  int            read_values[int];
+
   function new(lroc_model model);
     this.model = model;
   endfunction
@@ -63,6 +69,10 @@ class lroc_scoreboard;
     compare(trig, got);
     figures(trig, got);
     trig.trailer_at = got.trailer_crossing;
+    if (keep_events) begin
+      kept_triggers.push_back(trig);
+      kept_events.push_back(got);
+    end
     model.event_received(trig, n);
     events_checked++;
   endfunction
@@ -214,6 +224,7 @@ class lroc_scoreboard;
     if (!r.may_drop && reg_bound > 0 && latency > reg_bound && spaced_reads(next_read - 1))
       lroc_report::error($sformatf("register block of the read of %h in crossing %0d left %0d crossings later, bound %0d",
                                    r.address, r.crossing, latency, reg_bound));
+    read_values[block.address] = block.data;
     if (block.address != r.address) begin
       lroc_report::error($sformatf("register block for address %h, expected %h", block.address,
                                    r.address));
