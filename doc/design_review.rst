@@ -63,7 +63,7 @@ The findings of the first review are listed in the following table.
      - 63 requests at twice occupancy, four-crossing windows: a 64-word FIFO stalls the columns.
      - medium
      - 64-entry marker queue and 128-word hit FIFO per column, stall kept as a counted backstop.
-     - ``ccol_fifo_full``. Occupancy run with 63 queued events: not yet written.
+     - ``ccol_fifo_full``. ``target_queue``: 63 events at twice design occupancy with four-crossing windows, requested in a shuffled order once all are Tagged, with no stall counted.
    * - 9
      - Full-matrix target runs overrun the CI time.
      - high

@@ -359,6 +359,57 @@ class lroc_test_target_busy extends lroc_target_test;
 endclass
 
 // -----------------------------------------------------------------------------
+// 63 queued events at twice design occupancy without a column stall
+// -----------------------------------------------------------------------------
+// Request mode holds every event until the last window has closed, then the
+// events are requested in a shuffled order, one frame each. The drains run
+// ahead of the lane, so the end-of-column FIFOs fill with the waiting events.
+class lroc_test_target_queue extends lroc_target_test;
+  function new();
+    super.new("target_queue");
+    occupancy    = 2;
+    window       = 4;
+    triggers     = `LROC_BUSY_SLOTS;
+    request_mode = 1'b1;
+  endfunction
+
+  virtual function void build();
+    int ready;
+    int from;
+    int order[$];
+    options();
+    ready = configure();
+    ready = lroc_env::max2(ready, env.write(`LROC_REG_TIMEOUT, 0, ready) + 2);
+    poisson_triggers(ready, 40.0);
+    for (int k = 0; k < trigger_at.size(); k++) order.push_back(k % `LROC_TAGS);
+    for (int k = order.size() - 1; k > 0; k--) begin
+      int j;
+      int v;
+      j        = rng.below(k + 1);
+      v        = order[k];
+      order[k] = order[j];
+      order[j] = v;
+    end
+    from = trigger_at[$] + window + 20;
+    foreach (order[k]) from = env.command(`LROC_CODE_READ_REQ, {4'b0000, 6'(order[k])}, from) + 1;
+    env.note(from + 40);
+  endfunction
+
+  virtual function void end_reads(int from);
+    super.end_reads(from);
+    void'(env.read(`LROC_REG_CNT_STALL, env.last_action + 20));
+  endfunction
+
+  virtual function void report();
+    int stalls;
+    stalls = env.sb.read_values.exists(`LROC_REG_CNT_STALL) ?
+        env.sb.read_values[`LROC_REG_CNT_STALL] : -1;
+    $display("FIGURE stall_crossings=%0d target=0 queued_events=%0d", stalls, trigger_at.size());
+    if (stalls != 0) lroc_report::error($sformatf("CNT_STALL reads %0d", stalls));
+  endfunction
+endclass
+
+// -----------------------------------------------------------------------------
 // Registry
 // -----------------------------------------------------------------------------
 class lroc_tests_targets;
@@ -368,6 +419,7 @@ class lroc_tests_targets;
       "target_trailer":     begin lroc_test_target_trailer t = new; return t; end
       "target_overflow":    begin lroc_test_target_overflow t = new; return t; end
       "target_busy":        begin lroc_test_target_busy t = new; return t; end
+      "target_queue":       begin lroc_test_target_queue t = new; return t; end
       default: return null;
     endcase
   endfunction
