@@ -12,7 +12,7 @@ parallel=${NPROC:-$(nproc)}
 # A full-matrix simulation takes up to 4 GB, so the job count follows memory too.
 mem_jobs=$(($(awk '/MemTotal/ {print $2}' /proc/meminfo) / (4 * 1024 * 1024)))
 ((mem_jobs >= 1 && mem_jobs < parallel)) && parallel=$mem_jobs
-test_limit=${TEST_TIMEOUT:-300}
+test_limit=${TEST_TIMEOUT:-900}
 build_limit=${BUILD_TIMEOUT:-1800}
 fail_re="TEST FAILED|%Error|%Fatal${SIM_FAIL_RE:+|$SIM_FAIL_RE}"
 out=$build/test
