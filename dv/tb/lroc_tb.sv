@@ -181,16 +181,27 @@ module lroc_tb;
   initial inj_expect = '0;
   // verilator lint_on WIDTHCONCAT
 
+  // The wide compare runs only in a cycle in which inj_o or the expected
+  // pulse has changed, because it dominates the full-matrix run time.
+  bit inj_changed = 1'b1;
+
+  always @(inj_o) inj_changed = 1'b1;
+
+  // The full matrix is wider than the replication warning limit.
+  // verilator lint_off WIDTHCONCAT
   always @(negedge clk_per) begin
     int cycle;
+    bit expect_changed;
     if (env != null && crossing >= 1 && !env.per_low) begin
       cycle = `LROC_PHASES * crossing + (phase + `LROC_PHASES - 1) % `LROC_PHASES;
+      expect_changed = (cycle == inj_end);
       while (env.model.inj_pulses.size() > 0 && env.model.inj_pulses[0].first_cycle <= cycle) begin
         lroc_inj_pulse pulse;
         pulse = env.model.inj_pulses.pop_front();
         if (pulse.first_cycle < cycle)
           lroc_report::error($sformatf("injection pulse of cycle %0d passed unchecked", pulse.first_cycle));
         if (pulse.cycles > 0) begin
+          expect_changed = 1'b1;
           for (int p = 0; p < PIXELS; p++) inj_expect[p] = env.model.inj_enabled(p);
           inj_end = cycle + pulse.cycles;
           inj_pulses_seen++;
@@ -198,7 +209,8 @@ module lroc_tb;
                                        cycle / `LROC_PHASES, cycle % `LROC_PHASES, pulse.cycles));
         end
       end
-      if (cycle < inj_end ? (inj_o !== inj_expect) : (inj_o !== '0)) begin
+      if ((inj_changed || expect_changed) &&
+          (cycle < inj_end ? (inj_o !== inj_expect) : (inj_o !== '0))) begin
         inj_bad_cycles++;
         if (inj_bad_cycles <= 4)
           lroc_report::error($sformatf("inj_o %s in phase %0d: %0d pixels high, expected %0d",
@@ -206,8 +218,10 @@ module lroc_tb;
                                        cycle % `LROC_PHASES, $countones(inj_o),
                                        cycle < inj_end ? $countones(inj_expect) : 0));
       end
+      inj_changed = 1'b0;
     end
   end
+  // verilator lint_on WIDTHCONCAT
 
   // ---------------------------------------------------------------------------
   // Sub-crossing reset pulses
