@@ -58,95 +58,164 @@ sees the registers through `sw/lroc_regs.h`.
 |---|---|
 | `rtl/` | RTL, the shared header `lroc_defs.vh`, file lists `lroc_chip.f` (32 columns) and `lroc_layout.f` (2 columns), lint waivers |
 | `rtl/lib/` | wrappers for synchronizers, arrays, FIFOs and voted registers |
-| `dv/tb/` | top-level testbench: clock model, controller, sensor model, lane receiver, reference model, scoreboard |
-| `dv/unit/` | testbenches of the region and of the core column with its end-of-column FIFO |
+| `dv/tb/` | top-level testbench: clock model, controller, sensor model, lane receiver, reference model, scoreboard and tests, with file lists for the checkers |
+| `dv/unit/` | testbenches of the region, of the core column with its end-of-column FIFO, and of the trigger table |
 | `dv/checkers/` | bound assertion checkers |
 | `dv/mutants/` | drawn RTL faults and the script that runs them |
+| `formal/` | SymbiYosys proofs of the region buffer and the trigger table |
 | `model/` | Murphi models of the slot protocol and the drain pipeline |
-| `formal/` | SymbiYosys proofs of the region buffer and the trigger table, with the trigger table's wrapper |
+| `syn/` | timing constraints of the chip, the core column and the region |
 | `doc/` | specification and design documents |
+| `sw/` | register header for software |
 | `tools/` | commands of the synthesis tool and the simulator, with their versions (`tools/README.rst`) |
 
 ## Running
 
-The test command is `bash .ci/run`, which checks the tools and runs `make ci` (lint, elab and test).
-The targets can also be run one at a time.
+The test command is `bash .ci/run`, which checks the tools and runs `make ci` (lint, elab, mutants and
+test). The targets can also be run one at a time.
 
 | Target | What it runs |
 |---|---|
-| `make lint` | Verilator `-Wall` and slang on the 32-column and 2-column builds |
+| `make lint` | Verible format check of the RTL, Verilator `-Wall` and slang on the 32-column and 2-column builds |
 | `make elab` | the synthesis tool's elaboration check for latches, loops and undriven or multiply driven nets |
-| `make test` | every test in `dv/tests.list`, ending with a line `N passed, N failed` |
+| `make mutants` | the planted faults of the enabled units against their catching tests |
+| `make test` | every test in `dv/tests.list`, ending with a line `N passed, N failed` (`TEST_FILTER` selects tests by name) |
 | `make model` | the Murphi models (Debian package rumur), outside CI |
 | `make formal` | the SymbiYosys proofs, one line per property, outside CI |
+| `make synth` | synthesis and timing of the full design at the slow corner, outside CI |
 
 ## Measured results
 
-The figures below were measured by `make test` on the 32-column matrix and printed by the top-level
-tests in their `FIGURE` and `RUN` lines. The first-block figure counts crossings from the last bit of
-the trigger frame to the crossing in which the event's first block starts on the lane.
+### Targets
 
-| Quantity | Target | Measured | Tests |
+The targets of the requirements are measured by the `target_*` runs of `make test` on the 32-column
+matrix, with the sensor model at the stated occupancy (design occupancy is 1e-4 hits per pixel per
+crossing in two-pixel clusters). Each run fails when its target is missed and prints its figure on a
+`FIGURE` line. First-block figures count crossings from the last bit of the trigger or read-request
+frame, and trailer figures from the trigger crossing.
+
+| Quantity | Target | Measured | Test |
 |---|---|---|---|
-| First block after the trigger frame, lane idle | 16 crossings or fewer | 11 crossings at most | `top_*` in the simulator |
-| Trailer after the trigger frame | 80 crossings or fewer at design occupancy, 1 MHz triggers | 56 crossings at most, in directed traffic only (the design-occupancy run does not exist yet) | `top_*` in the simulator |
-| Models of the slot protocol | no error, under five minutes each | `slot_messages` 4,682,468 states in 21 s, `drain_pipeline` 1,436,740 states in 104 s | `make model` |
+| First block, lane idle, automatic mode, design occupancy | 16 crossings or fewer | 10 crossings at most (40 events) | `target_first_block_auto1` |
+| First block, lane idle, automatic mode, three times design occupancy | 16 crossings or fewer | 10 | `target_first_block_auto3` |
+| First block, lane idle, request mode, design occupancy | 16 crossings or fewer | 6 | `target_first_block_req1` |
+| First block, lane idle, request mode, three times design occupancy | 16 crossings or fewer | 6 | `target_first_block_req3` |
+| Trailer after its trigger, 2,000 triggers at 1 MHz Poisson, one-crossing windows, one lane | 80 crossings or fewer | 38 crossings at most | `target_trailer` |
+| Hit loss at design occupancy (same run) | none | none, 7,436 hits read out and compared | `target_trailer` |
+| Region-overflow counts at three times design occupancy, 500 triggers | equal to the model's | 2 on the chip, 2 in the model, equal in every column | `target_overflow` |
+| Busy at twice design occupancy, four-crossing windows, two lanes, 1,000 triggers at 1 MHz | no crossing with `busy_o` high | none | `target_busy` |
+| Column stalls with 63 events queued at twice design occupancy, four-crossing windows, request mode | none (a counted backstop) | none, 1,793 hits in 63 events | `target_queue` |
+| Mean one-crossing event at design occupancy | under 200 bits | 169.4 bits of records with sync headers, 187.9 bits sent with padding at the default hold, 14.7% of one lane at 1 MHz | `target_trailer` |
 
-The suite has 64 tests: 13 region and 12 core-column unit tests in Verilator, the same benches in 20
-simulator runs, 13 full-matrix top-level tests in the simulator, 3 two-column top-level tests in the
-simulator and 3 full-matrix top-level tests in Verilator. Their cost on an 8-core machine with other
-jobs running is given below.
+### Synthesis
+
+`make synth` synthesizes the region once, the core column once from the region's netlist, and the
+chip once from the column's netlist, on ASAP7 at the slow corner (RVT, SS), with `clk_per` at 400 MHz,
+`clk_bx` generated from it at 40 MHz, and input and output delays of 500 ps maximum and 50 ps minimum
+on every port. Slacks are those of the timing report on the netlist with ideal clocks and wires
+estimated by fan-out. The worst slack of each clock is given below.
+
+| Clock | Worst setup slack | Run |
+|---|---|---|
+| `clk_per` (2,500 ps) | +10.8 ps | chip |
+| `clk_bx` (25,000 ps) | +1,657.1 ps | chip |
+
+The ten worst `clk_per` paths all start at the periphery's reset flop (`u_rst/u_sync_any_per`) and end
+at data bits of the builder's item FIFO (`u_evb/u_item_fifo`), with 16 logic levels and slacks of
++10.8 ps (five paths) and +15.7 ps (five paths). The ten worst `clk_bx` paths run from the trigger
+table's drain operation register to the hit counters of the column bases, with 7 levels and +1,657.1
+ps. A path from the tag counter to the adopted event count first missed by 160 ps and was pipelined
+by forming the tag difference one cycle earlier. The cell area per unit is listed below.
+
+| Unit | Instances | Area each (um2) | Total (um2) |
+|---|---|---|---|
+| `lroc_region` | 12,288 | 180.3 | 2,216,018 |
+| `lroc_ccol` without regions | 32 | 2,001.2 | 64,039 |
+| `lroc_eoc` | 32 | 3,313.3 | 106,025 |
+| `lroc_trig` | 1 | 4,026.1 | 4,026 |
+| `lroc_lane` | 4 | 329.0 | 1,316 |
+| `lroc_mon` | 1 | 990.2 | 990 |
+| `lroc_evb` | 1 | 721.9 | 722 |
+| `lroc_cfg` | 1 | 416.1 | 416 |
+| `lroc_cmd` | 1 | 93.1 | 93 |
+| `lroc_stripe`, `lroc_phase`, `lroc_rst`, top-level cells | 1 each | | 30 |
+| Whole chip | | | 2,393,675 |
+
+The netlist check of `make synth` finds 516 copy flops for the 172 bits of the 18 voted registers,
+three for each bit.
+
+### Protocol models and proofs
+
+| Check | Result | Target |
+|---|---|---|
+| `slot_messages` model | no error, 4,682,468 states in 21 s | `make model` |
+| `drain_pipeline` model | no error, 1,436,740 states in 104 s | `make model` |
+| Region buffer: entry never Free and Tagged, tag only inside its window, each hit drained once, dropped or counted | proved (k-induction) | `make formal` |
+| Trigger table: busy follows its two conditions | proved (PDR) | `make formal` |
+| Trigger table: slot steps, Free left only by a trigger, request order | no failure within 50 `clk_per` cycles (bounded) | `make formal` |
+| Trigger table: a Requested event is read within a bound | undecided, so `make formal` fails | `make formal` |
+
+The sizes, engines and assumptions of each proof are given in `doc/design.rst` section 5.
+
+### Suite
+
+The suite has 150 tests: unit tests of the region, the core column with its end-of-column FIFO and
+the trigger table in Verilator and the simulator, 54 two-column and 21 full-matrix top-level tests in
+the simulator with the checkers bound, 2 full-matrix top-level tests in Verilator, and the 8 target
+runs. `make test` starts the longest runs first and builds the Verilator models beside them, one per
+top, file list and build arguments. The simulator compiles each test for itself (about 8 s on the full
+matrix), because its random start state needs a compile per run. The figures below come from
+`bash .ci/run` on an 8-core machine.
 
 | Quantity | Figure | Target that measured it |
 |---|---|---|
-| Verilator builds of the three testbenches, in parallel | 437 to 1,307 s, depending on other load | `make test` |
-| Full-matrix top-level test in the simulator, compile and run | 17 to 98 s, 15 to 170 crossings per second | `make test` |
-| Full-matrix top-level test in Verilator, run only | 3 to 45 s, about 150 crossings per second | `make test` |
-| Lint of both builds, and the elaboration check | 37 s and 14 s | `make lint`, `make elab` |
-
-The full-matrix Verilator build verilates each core column once (`--hierarchical`) and shares the
-region code between instances (`-fno-gate -fno-dfg`), because a flat build of 12,288 regions takes
-about half an hour. Lint uses the same hierarchical setting.
+| `bash .ci/run`, whole | 37 minutes, with other jobs loading the machine to 25 to 35 | `make ci` |
+| Lint of both builds with the format check, and the elaboration check | 52 s and 8 s | `make lint`, `make elab` |
+| Planted faults of the enabled units | 258 s | `make mutants` |
+| Tests | 1,886 s, the longest Verilator build 1,068 s | `make test` |
+| Longest run, `target_trailer` (81,433 crossings) | 1,293 s | `make test` |
 
 ## Faults planted for test
 
 `dv/mutants/mutants.tsv` holds 30 one-line RTL faults drawn once over all units. They are deliberate
 test bugs, applied to a copy of `rtl/` and never to the product. `make mutants` runs the rows of the
-units listed in `dv/mutants/enabled.txt`, which are those whose own testbenches pass: the region
-buffer, the core column and the end-of-column FIFO. Of their 5 rows, 4 are killed and 1 (m20, a reset
-value that cannot change behaviour) is waived with its reason. The other 25 rows wait for the
-testbenches of their units.
+units listed in `dv/mutants/enabled.txt`, which are those whose own tests pass and kill every row: the
+region buffer, the core column, the end-of-column FIFO, the trigger table, the command decoder, the
+configuration and voted registers, the stamp check, the injection sequencer and the event builder. Of
+their 26 rows, 24 are killed and 2 are waived with their reasons in the table (m20 and m05, reset
+values that no legal input sequence can observe). The block packer's four rows are not enabled: m14,
+m22 and m24 are killed by `top2_readout_windows`, and m16, the reset value of a register that is read
+only after a hit has loaded it, survives every test tried. See `dv/mutants/README.rst` section 6.
 
 ## Known issues
 
 Every feature not yet built, test not yet passing and check not yet run is listed here.
 
-- The event builder has no testbench of its own yet and is run only through the top-level tests.
-- The trigger table has a unit testbench (`dv/unit/trig`) with the protocol-model counterexamples as
-  directed tests. Its test `trig_timeout_write` fails: a Tagged slot never times out once `TIMEOUT`
-  was written to 0 and then to a nonzero value, where the specification has it time out counted
-  from the crossing it became Tagged.
-- The top-level tests cover automatic mode with one-crossing windows and one lane. Request mode,
-  windows of 2 to 4 crossings, read requests, busy and tag wrap, clear, timeout, the hit cap, BCR and
-  ECR under traffic, injection, monitoring blocks, desync detection and 2 to 4 lanes are in the RTL
-  but not yet exercised by a test.
-- The latency and occupancy targets of the requirements (80-crossing trailer over 2,000 triggers at
-  design occupancy, no hit loss at design occupancy, exact overflow counts at three times design
-  occupancy, no busy at twice design occupancy with four-crossing windows and two lanes) are not yet
-  measured, nor is the mean event size.
-- `bash .ci/run` took 29 minutes on 8 cores with other jobs running, over the ten-minute aim of
-  CI. Most of it is the full-matrix Verilator build, which gets two compile jobs while the unit
-  testbenches build beside it.
-- `make synth`, `make pnr`, the equivalence checks and the netlist test are not yet written.
-- Line and branch coverage is not yet part of CI, and the SymbiYosys proofs run only with
-  `make formal`, outside CI. Of the 30 planted faults, 25 are not yet run in CI (see above).
-- The trigger-table slot steps, Free exits and emission order are proved only to five crossings from
-  reset, and the read-bound proof ends undecided, so `make formal` fails on it (`doc/design.rst`
-  section 5). Only two-column and two full-matrix top-level tests have been run with the
-  trigger-table checker bound.
-- No check yet shows that the three copies of each voted register survive synthesis.
-- No test yet applies a reset pulse shorter than a crossing at the top level.
-- The simulator marks its random start state as a trial feature in the version used (see `tools/README.rst`).
+- `make formal` fails. The proof that a Requested event is read within a bound ends undecided after
+  1,500 s, and it covers Requested to Reading only. The slot-step, Free-exit and request-order
+  properties are proved only to a depth of 50 `clk_per` cycles (five crossings). No proof covers the
+  end-of-column FIFO.
+- `make pnr`, the equivalence checks of the netlists, the top-level test of the synthesized netlist,
+  the netlist run from unknown values, hold timing and the fast corner are not yet written or run.
+- The single-copy upset test of the voted registers runs on the RTL only, not on the netlist.
+- The `clk_per` margin of +10.8 ps is on the reset fan-out into the builder's item FIFO, which the
+  layout must buffer. The synthesis tool's own estimate of the layout shows the core column run
+  missing `clk_per` by 53 ps at its region ports, where the timing report shows +1,298.7 ps. Neither
+  has been checked in a layout.
+- Line and branch coverage is not yet measured, and `make coverage` does not exist.
+- The block packer's planted faults are not run in CI, because m16 survives every test and has no
+  equivalence proof, and both allowed waivers are used.
+- The event builder has no testbench of its own and is run only through the top-level tests.
+- The checkers are bound in the simulator's top-level runs only. The Verilator top-level runs
+  (`top_v_*`) build without them, because the checker bound into the separately verilated core column
+  cannot reach its signals and a build with the other checkers did not link. The region-buffer checker
+  is bound in the 2-column runs only, because the simulator did not reach the first crossing with it
+  bound into 12,288 regions.
+- The exact region-overflow check at three times design occupancy rests on 2 losses in 500 triggers.
+- The marker-error flag has no cause that the ports can produce, so no top-level test raises it.
+  `CNT_BUSY` and `CNT_STALL` are compared with the model only where the model predicts them.
+- The simulator marks its random start state as a trial feature in the version used (see
+  `tools/README.rst`).
 - The `consecutive` test measures up to 24 crossings to the first block of events whose lane was
   still busy with the previous events. The 16-crossing target applies to an idle lane and is met
   there.
