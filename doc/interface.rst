@@ -292,17 +292,17 @@ Reading    Drain started, event being built or waiting to be built
 Dropping   Timed out, its drop not yet in the matrix
 ========== ===========================================================================================
 
-A released trigger finds the slot of its tag. If the slot is Free, the trigger is accepted and the slot
-becomes Pending in the crossing of release. If the slot is not Free, the trigger is lost. A slot that
-becomes Free after its trailer or its drop in crossing ``m`` is Free for a trigger released in crossing
-``m + 1`` or later. A lost
-trigger is counted, sets the lost-trigger flag in the header of the next accepted trigger, and still
-takes its tag and event count. A bunch error likewise flags the next accepted trigger. The window is complete in the crossing after its last tag-bus word is
-evaluated by the regions, and the slot becomes Tagged, or Requested when it is queued. A Requested slot
-becomes Reading when its drain starts, and Free in the crossing after its trailer is handed to the
-lanes. A queued Pending slot whose drain can start at once skips Requested: its drain is written in the
-crossing of its last tag-bus word's evaluation, and it becomes Reading then. A clear in that crossing
-still frees it, and a clear one crossing later finds it Reading.
+A released trigger finds the slot of its tag. If the slot is Free, the trigger is accepted and the
+slot becomes Pending in the crossing of release. If the slot is not Free, the trigger is lost. A
+slot that becomes Free after its trailer or its drop in crossing ``m`` is Free for a trigger
+released in crossing ``m + 1`` or later. A lost trigger is counted, sets the lost-trigger flag in
+the header of the next accepted trigger, and still takes its tag and event count. A bunch error
+likewise flags the next accepted trigger. The window is complete in the crossing after its last
+tag-bus word is evaluated by the regions, and the slot becomes Tagged, or Requested when it is
+queued. A Requested slot becomes Reading when its drain starts, and Free in the crossing after its
+trailer is handed to the lanes. A queued Pending slot whose drain can start at once skips Requested:
+its drain is written in the crossing of its last tag-bus word's evaluation, and it becomes Reading
+then. A clear in that crossing still frees it, and a clear one crossing later finds it Reading.
 
 5.5 Busy
 --------
@@ -358,14 +358,14 @@ the event being drained. Reading events complete as usual. A Dropping slot compl
 -------------------
 
 The matrix drains one event at a time, in queue order. A drain starts when its slot is Requested and
-every column has finished the previous drain. It reaches the regions in the latest of three crossings:
-the crossing after the event's last tag-bus word, the crossing after its read request takes effect
-(request mode), and the second crossing after the crossing in which the last column wrote the previous
-event's end marker. Drops go first, and a drop that waits in that
-crossing delays the drain by one crossing. Each column grants one entry per crossing in priority
-order: lowest region row first, then lowest region column, then lowest entry. When a column has no
-entry of the event left, it writes the event's end marker. A masked column stores no hits, drops its
-entries and answers every drain with the end marker alone.
+every column has finished the previous drain. It reaches the regions in the latest of three
+crossings: the crossing after the event's last tag-bus word, the crossing after its read request
+takes effect (request mode), and the second crossing after the crossing in which the last column
+wrote the previous event's end marker. Drops go first, and a drop that waits in that crossing delays
+the drain by one crossing. Each column grants one entry per crossing in priority order: lowest
+region row first, then lowest region column, then lowest entry. When a column has no entry of the
+event left, it writes the event's end marker. A masked column stores no hits, drops its entries and
+answers every drain with the end marker alone.
 
 The event builder starts an event when its slot is Reading and it is next in the queue. It writes the
 header, then the hits of columns 0 to ``N_COL - 1`` in column order, then the trailer.
