@@ -169,11 +169,13 @@ matrix), because its random start state needs a compile per run. The figures bel
 
 | Quantity | Figure | Target that measured it |
 |---|---|---|
-| `bash .ci/run`, whole | 37 minutes, with other jobs loading the machine to 25 to 35 | `make ci` |
-| Lint of both builds with the format check, and the elaboration check | 52 s and 8 s | `make lint`, `make elab` |
-| Planted faults of the enabled units | 258 s | `make mutants` |
-| Tests | 1,886 s, the longest Verilator build 1,068 s | `make test` |
-| Longest run, `target_trailer` (81,433 crossings) | 1,293 s | `make test` |
+| `bash .ci/run`, whole | 26 minutes | `make ci` |
+| Lint of both builds with the format check, and the elaboration check | 46 s and 11 s | `make lint`, `make elab` |
+| Planted faults, 30 rows of which 26 are enabled | 413 s | `make mutants` |
+| Tests, 150 passed and 0 failed | 1,082 s, the longest Verilator build 732 s | `make test` |
+| Longest run, `target_trailer` (81,433 crossings) | 602 s | `make test` |
+
+The suite has not been timed on a 2-core machine.
 
 ## Faults planted for test
 
