@@ -330,7 +330,6 @@ module lroc_cfg #(
   assign col_mask_all     = {colmask_hi_q, colmask_lo_q};
 
   assign cfg_latency      = latency_q;
-  assign cfg_latency_eff  = latency_q + LAT_OFFSET;
   assign cfg_window       = window_q;
   assign cfg_request_mode = mode_q;
   assign cfg_timeout      = timeout_q;
@@ -357,6 +356,17 @@ module lroc_cfg #(
   end
 
   assign correction = correction_reg;
+
+  // The effective latency fans out to every core column, so its adder ends
+  // at a flop. A write lands mid-crossing, well before the columns sample it.
+  reg [`LROC_STAMP_W-1:0] latency_eff_reg;
+
+  always @(posedge clk_per) begin
+    if (rst_per) latency_eff_reg <= `LROC_LATENCY_RESET + LAT_OFFSET;
+    else latency_eff_reg <= latency_q + LAT_OFFSET;
+  end
+
+  assign cfg_latency_eff = latency_eff_reg;
 
   // ---------------------------------------------------------------------------
   // Monitoring registers

@@ -40,6 +40,7 @@ module lroc_cfg_chk (
   reg                     rb_reg;
   reg                     rsp_reg;
   reg [`LROC_RDATA_W-1:0] pix_rdata_reg;
+  reg [`LROC_STAMP_W-1:0] latency_reg;
 
   always @(posedge clk_per) begin
     if (rst_per) begin
@@ -50,6 +51,7 @@ module lroc_cfg_chk (
       rb_reg        <= 1'b0;
       rsp_reg       <= 1'b0;
       pix_rdata_reg <= {`LROC_RDATA_W{1'b0}};
+      latency_reg   <= {`LROC_STAMP_W{1'b0}};
     end else begin
       run_reg       <= 1'b1;
       phase_reg     <= bx_phase;
@@ -58,6 +60,7 @@ module lroc_cfg_chk (
       rb_reg        <= m_rb_valid;
       rsp_reg       <= m_stamp_rsp_valid;
       pix_rdata_reg <= pix_rdata;
+      latency_reg   <= cfg_latency;
     end
   end
 
@@ -137,8 +140,9 @@ module lroc_cfg_chk (
   else $error("configuration address forwarded to monitoring");
 
   a_latency_eff :
-  assert property (@(posedge clk_per) disable iff (check_off) cfg_latency_eff == cfg_latency + LAT_OFFSET)
-  else $error("effective latency is not the latency plus the fixed offset");
+  assert property (@(posedge clk_per) disable iff (check_off)
+      run_reg |-> (cfg_latency_eff == latency_reg + LAT_OFFSET))
+  else $error("effective latency is not the last cycle's latency plus the fixed offset");
 
   a_correction :
   assert property (@(posedge clk_per) disable iff (check_off) run_reg |-> (correction == corrected_reg))
