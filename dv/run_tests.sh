@@ -91,8 +91,6 @@ build_one() {
   local dir=$1 top=$2 flist=$3
   shift 3
   local rc=0 t0=$SECONDS
-  mkdir -p "$dir"
-  rm -f "$dir/ok" "$dir/done"
   timeout --kill-after=10 "$build_limit" bash -c 'build_steps "$@"' build "$dir" "$top" \
     "$build_jobs" -f "$flist" rtl/lint_waivers.vlt "$@" > "$dir/build.log" 2>&1 || rc=$?
   if ((rc == 0)); then
@@ -150,7 +148,12 @@ run_one() {
 
 # Builds start first and tests follow, longest time limit first, so the long
 # full-matrix runs overlap the Verilator builds. A Verilator test is started
-# once its build has ended.
+# once its build has ended. Old markers of a reused build folder go first, so
+# that no test takes them for the new build's.
+for dir in "${!builds[@]}"; do
+  mkdir -p "$dir"
+  rm -f "$dir/ok" "$dir/done"
+done
 for dir in "${!builds[@]}"; do
   # shellcheck disable=SC2086
   build_one "$dir" ${builds[$dir]} &
