@@ -1,0 +1,18 @@
+// =============================================================================
+// tb_evb.f : event builder testbench sources
+// =============================================================================
++incdir+rtl
+
+// design
+rtl/lib/lroc_ram.v
+rtl/lib/lroc_fifo.v
+rtl/lroc_evb_pack.v
+rtl/lroc_evb.v
+
+// checkers
+dv/checkers/lroc_evb_chk.sv
+
+// testbench
++incdir+dv/unit/evb
+dv/unit/evb/lroc_evb_model.sv
+dv/unit/evb/tb_evb.sv

@@ -1,0 +1,868 @@
+// =============================================================================
+// tb_evb.sv : testbench of the event builder
+// =============================================================================
+`include "lroc_defs.vh"
+
+// Stimulus mixes int arithmetic with sized fields, and delays are drawn at run time.
+/* verilator lint_off WIDTHTRUNC */
+/* verilator lint_off WIDTHEXPAND */
+/* verilator lint_off ZERODLY */
+module tb_evb #(
+    parameter int N_COL = 32
+);
+  import lroc_evb_model_pkg::*;
+
+  // ---------------------------------------------------------------------------
+  // Clock and sizes
+  // ---------------------------------------------------------------------------
+  // One crossing is ten clk_per cycles of 10 units. Inputs change 1 unit after
+  // a rising edge and outputs are sampled 4 units after it.
+  localparam int PER_HALF = 5;
+  localparam int PHASES = `LROC_PHASES;
+  localparam int HIT_DEPTH = `LROC_EOC_HIT_DEPTH;
+  localparam int MAX_ERRORS = 20;
+
+  logic clk_per;
+
+  initial begin
+    clk_per = 1'b0;
+    forever #(PER_HALF) clk_per = ~clk_per;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Device under test
+  // ---------------------------------------------------------------------------
+  logic                              rst_per;
+  logic [         `LROC_PHASE_W-1:0] bx_phase;
+  logic [        `LROC_HITCAP_W-1:0] cfg_hit_cap;
+  logic [     `LROC_PACK_HOLD_W-1:0] cfg_pack_hold;
+  logic                              s_ev_valid;
+  logic [           `LROC_EVD_W-1:0] s_ev_desc;
+  logic                              s_ev_ready;
+  logic                              m_ev_done;
+  logic                              m_cap_drop;
+  logic                              s_ev_close;
+  logic                              s_ev_mreset;
+  logic [                 N_COL-1:0] s_hit_valid;
+  logic [N_COL*`LROC_HIT_WORD_W-1:0] s_hit_data;
+  logic [                 N_COL-1:0] s_hit_ready;
+  logic [                 N_COL-1:0] s_mk_valid;
+  logic [  N_COL*`LROC_MARKER_W-1:0] s_mk_data;
+  logic [                 N_COL-1:0] s_mk_ready;
+  logic                              m_block_valid;
+  logic [         `LROC_BLOCK_W-1:0] m_block_data;
+  logic                              m_block_ready;
+  logic                              marker_err;
+  logic                              trunc;
+
+  lroc_evb #(
+      .N_COL(N_COL)
+  ) u_evb (
+      .clk_per      (clk_per),
+      .rst_per      (rst_per),
+      .bx_phase     (bx_phase),
+      .cfg_hit_cap  (cfg_hit_cap),
+      .cfg_pack_hold(cfg_pack_hold),
+      .s_ev_valid   (s_ev_valid),
+      .s_ev_desc    (s_ev_desc),
+      .s_ev_ready   (s_ev_ready),
+      .m_ev_done    (m_ev_done),
+      .m_cap_drop   (m_cap_drop),
+      .s_ev_close   (s_ev_close),
+      .s_ev_mreset  (s_ev_mreset),
+      .s_hit_valid  (s_hit_valid),
+      .s_hit_data   (s_hit_data),
+      .s_hit_ready  (s_hit_ready),
+      .s_mk_valid   (s_mk_valid),
+      .s_mk_data    (s_mk_data),
+      .s_mk_ready   (s_mk_ready),
+      .m_block_valid(m_block_valid),
+      .m_block_data (m_block_data),
+      .m_block_ready(m_block_ready),
+      .marker_err   (marker_err),
+      .trunc        (trunc)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Bench state
+  // ---------------------------------------------------------------------------
+  typedef struct {
+    bit [31:0] word;
+    int        avail;
+    int        ev_id;
+  } item_t;
+
+  string       test_name;
+  int unsigned seed;
+  int          errors;
+  int          hand_checks;
+  int          cycle;
+  int          now;
+  int          phase;
+  int          watchdog_limit;
+  bit          trace;
+
+  // settings as driven
+  int          set_cap;
+  int          set_hold;
+
+  // end-of-column FIFOs
+  item_t       hitq            [N_COL][$];
+  item_t       mkq             [N_COL][$];
+  int          gap_until       [N_COL];
+  int          fifo_hold_until;
+
+  // events
+  evb_event    evs             [int];
+  int          next_id;
+  bit [5:0]    next_tag;
+  bit [31:0]   next_evcnt;
+  evb_event    drain_q         [$];
+  int          drain_arrive    [$];
+  evb_event    draining;
+  int          drain_free_at;
+  evb_event    offer_q         [$];
+  int          offer_at        [$];
+  bit          offered         [int];
+  evb_event    building;
+  evb_event    sb_q            [$];
+  int          sb_idx;
+  bit          sb_in_event;
+  evb_event    cap_ev;
+  int          cap_drop_at;
+  evb_event    done_list       [$];
+
+  // resets
+  int          rst_per_until;
+  bit          rst_prev;
+  bit          rst_start_now;
+  bit          ev_held;
+  bit          close_now;
+  evb_event    close_ev;
+  bit          close_old_mreset;
+  int          close_cycle;
+
+  // downstream
+  int          ready_pct;
+  int          stall_permille;
+  int          stall_max;
+  int          stall_left;
+  int          gap_pct;
+  int          grant_pct;
+  int          offer_delay_min;
+  int          offer_delay_max;
+  int          drain_gap_max;
+  evb_decoder  dec;
+
+  // counts
+  int          n_trunc_pulses;
+  int          n_merr_pulses;
+  int          n_wrong_markers;
+  int          n_trunc_trailers;
+  int          n_pads;
+  int          n_hits_sent;
+  int          n_events_done;
+  int          n_closed;
+
+  // ---------------------------------------------------------------------------
+  // Reporting
+  // ---------------------------------------------------------------------------
+  function automatic void fail(string msg);
+    errors++;
+    if (errors <= MAX_ERRORS)
+      $display("MISMATCH [%s] crossing %0d cycle %0d: %s", test_name, now, cycle, msg);
+  endfunction
+
+  function automatic void hand(bit ok, string msg);
+    hand_checks++;
+    if (!ok) fail({"expectation: ", msg});
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Events
+  // ---------------------------------------------------------------------------
+  function automatic evb_event new_event(int window = 0);
+    evb_event ev = new(next_id);
+    evs[next_id] = ev;
+    next_id++;
+    ev.tag = next_tag;
+    next_tag++;
+    ev.evcnt = next_evcnt;
+    next_evcnt += 1 + ($urandom_range(0, 9) == 0 ? $urandom_range(1, 3) : 0);
+    ev.bcnt = $urandom;
+    ev.window = window;
+    ev.hflags = $urandom_range(0, 3) == 0 ? 6'($urandom) : 6'd0;
+    ev.set_tags();
+    return ev;
+  endfunction
+
+  // a hit with random ToT codes, which are nonzero for the fired pixels only
+  // where 'clean' is set
+  function automatic void add_hit(evb_event ev, int col, int row, int rcol, bit [3:0] hmap,
+                                  int offset = -1, bit clean = 1'b0);
+    bit [15:0] tots;
+    for (int b = 0; b < 4; b++) begin
+      tots[4*b+:4] = hmap[b] ? 4'($urandom_range(1, 15)) : clean ? 4'd0 : 4'($urandom);
+    end
+    if (offset < 0) offset = $urandom_range(0, ev.window);
+    ev.plan[col].push_back(hit_word(row, rcol, hmap, tots, offset));
+  endfunction
+
+  function automatic bit [3:0] rand_map();
+    bit [3:0] m;
+    do m = $urandom; while (m == 0);
+    return m;
+  endfunction
+
+  // random region hits of one column in drain order
+  function automatic void fill_column(evb_event ev, int col, int regions, int extra_pct = 20);
+    int keys[$];
+    for (int k = 0; k < regions; k++) keys.push_back($urandom_range(0, 383));
+    keys.sort();
+    foreach (keys[k]) begin
+      if (k > 0 && keys[k] == keys[k-1]) continue;
+      add_hit(ev, col, keys[k] / 4, keys[k] % 4, rand_map());
+      while ($urandom_range(0, 99) < extra_pct) add_hit(ev, col, keys[k] / 4, keys[k] % 4, rand_map());
+    end
+  endfunction
+
+  // the event's trigger: its drain may start from crossing 'at'
+  function automatic void queue_event(evb_event ev, int at = -1);
+    drain_q.push_back(ev);
+    drain_arrive.push_back(at < 0 ? now : at);
+  endfunction
+
+  function automatic bit idle();
+    return drain_q.size() == 0 && draining == null && offer_q.size() == 0 && building == null &&
+        sb_q.size() == 0;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Matrix and end-of-column FIFOs, once per crossing at phase 0
+  // ---------------------------------------------------------------------------
+  function automatic void flush_fifos();
+    for (int c = 0; c < N_COL; c++) begin
+      hitq[c].delete();
+      mkq[c].delete();
+    end
+  endfunction
+
+  function automatic void matrix_crossing();
+    bit all_done;
+    if (now < fifo_hold_until || now < rst_per_until) begin
+      flush_fifos();
+      return;
+    end
+
+    // cap drop evaluated by the columns in this crossing
+    if (cap_ev != null && now >= cap_drop_at) begin
+      if (draining == cap_ev) begin
+        for (int c = 0; c < N_COL; c++) begin
+          if (cap_ev.mk_done[c]) continue;
+          cap_ev.dropped[c] += cap_ev.plan[c].size();
+          cap_ev.plan[c].delete();
+        end
+      end
+      cap_ev = null;
+    end
+
+    // grants and end markers
+    if (draining != null) begin
+      all_done = 1'b1;
+      for (int c = 0; c < N_COL; c++) begin
+        item_t it;
+        if (draining.mk_done[c]) continue;
+        it.avail = PHASES * (now + 1);
+        it.ev_id = draining.id;
+        if (draining.plan[c].size() > 0) begin
+          all_done = 1'b0;
+          if (hitq[c].size() < HIT_DEPTH && $urandom_range(0, 99) < grant_pct) begin
+            it.word = draining.plan[c].pop_front();
+            draining.written[c].push_back(it.word);
+            hitq[c].push_back(it);
+          end
+        end else begin
+          it.word = marker_word(draining.mk_tag[c], draining.written[c].size(),
+                                draining.dropped[c] + draining.extra_dropped[c]);
+          mkq[c].push_back(it);
+          draining.mk_done[c] = 1'b1;
+        end
+      end
+      if (all_done) begin
+        draining.finalized = 1'b1;
+        draining.predict(N_COL);
+        if (trace) $display("trace %0d: event %0d drained", now, draining.id);
+        draining = null;
+        drain_free_at = now + 2 + $urandom_range(0, drain_gap_max);
+      end
+    end
+
+    // next drain, offered to the builder from its start
+    if (draining == null && drain_q.size() > 0 && now >= drain_free_at && now >= drain_arrive[0])
+    begin
+      draining = drain_q.pop_front();
+      void'(drain_arrive.pop_front());
+      draining.selected_hits = draining.planned_hits(N_COL);
+      if (!offered.exists(draining.id)) begin
+        offered[draining.id] = 1'b1;
+        offer_q.push_back(draining);
+        offer_at.push_back(cycle + $urandom_range(offer_delay_min, offer_delay_max));
+      end
+      if (trace) $display("trace %0d: drain of event %0d tag %0d", now, draining.id, draining.tag);
+    end
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Resets
+  // ---------------------------------------------------------------------------
+  // The event being built is closed and every other event still in the table
+  // is drained again without hits (interface 3.2).
+  function automatic void apply_matrix_reset(int len);
+    evb_event redo[$];
+    fifo_hold_until = now + len;
+    flush_fifos();
+    close_now = 1'b0;
+    if (building != null) begin
+      close_ev = building;
+      close_old_mreset = building.mreset;
+      close_cycle = cycle;
+      close_now = 1'b1;
+      building.closed = 1'b1;
+      building.mreset = 1'b1;
+      building.finalized = 1'b1;
+      building.predict(N_COL);
+      n_closed++;
+    end
+    foreach (offer_q[i]) redo.push_back(offer_q[i]);
+    if (draining != null && draining != building) begin
+      bit listed = 1'b0;
+      foreach (redo[i]) if (redo[i] == draining) listed = 1'b1;
+      if (!listed) redo.push_back(draining);
+    end
+    foreach (drain_q[i]) redo.push_back(drain_q[i]);
+    drain_q.delete();
+    drain_arrive.delete();
+    foreach (redo[i]) begin
+      redo[i].mreset = 1'b1;
+      redo[i].finalized = 1'b0;
+      for (int c = 0; c < MAX_COL; c++) begin
+        redo[i].plan[c].delete();
+        redo[i].written[c].delete();
+        redo[i].dropped[c] = 0;
+        redo[i].extra_dropped[c] = 0;
+        redo[i].mk_done[c] = 1'b0;
+      end
+      drain_q.push_back(redo[i]);
+      drain_arrive.push_back(now);
+    end
+    draining = null;
+    cap_ev = null;
+    drain_free_at = now + len;
+    if (trace) $display("trace %0d: matrix reset, %0d events drained again", now, redo.size());
+  endfunction
+
+  // everything in flight is lost without a trailer
+  function automatic void apply_periph_reset(int len);
+    rst_per_until = now + len;
+    flush_fifos();
+    drain_q.delete();
+    drain_arrive.delete();
+    draining = null;
+    offer_q.delete();
+    offer_at.delete();
+    building = null;
+    sb_q.delete();
+    sb_idx = 0;
+    sb_in_event = 1'b0;
+    cap_ev = null;
+    drain_free_at = now + len;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Scoreboard
+  // ---------------------------------------------------------------------------
+  function automatic string rec_diff(rec_t seen, rec_t want);
+    if (seen.kind != want.kind) return "record type";
+    case (seen.kind)
+      REC_HEADER: begin
+        if (seen.evcnt != want.evcnt) return "event count";
+        if (seen.bcnt != want.bcnt) return "bunch count";
+        if (seen.tag != want.tag) return "tag";
+        if (seen.window != want.window) return "window";
+        if (seen.hflags != want.hflags) return "flags";
+      end
+      REC_HIT: begin
+        if (seen.delta != want.delta) return "address form";
+        if (!seen.delta && seen.ccol != want.ccol) return "core column";
+        if (!seen.delta && seen.rrow != want.rrow) return "region row";
+        if (seen.delta && seen.drow != want.drow) return "row delta";
+        if (seen.rcol != want.rcol) return "region column";
+        if (seen.hmap != want.hmap) return "hit map";
+        if (seen.offset != want.offset) return "window offset";
+        if (seen.tots != want.tots) return "ToT";
+      end
+      REC_TRAILER: begin
+        if (seen.tag != want.tag) return "tag";
+        if (seen.bcnt != want.bcnt) return "bunch count";
+        if (seen.hits != want.hits) return "hit count";
+        if (seen.tflags != want.tflags) return "flags";
+        if (seen.tcount != want.tcount) return "truncated count";
+      end
+      default: ;
+    endcase
+    return "";
+  endfunction
+
+  function automatic void sb_match();
+    while (dec.errs.size() > 0) fail({"stream: ", dec.errs.pop_front()});
+    while (dec.recs.size() > 0) begin
+      rec_t seen = dec.recs[0];
+      rec_t want;
+      evb_event ev;
+      string why;
+      if (seen.kind == REC_PAD) begin
+        if (sb_in_event)
+          fail($sformatf("block %0d: padding inside event %0d", seen.block, sb_q[0].id));
+        n_pads++;
+        void'(dec.recs.pop_front());
+        continue;
+      end
+      if (sb_q.size() == 0) begin
+        fail($sformatf("block %0d: %s with no event taken", seen.block, rec_str(seen)));
+        void'(dec.recs.pop_front());
+        continue;
+      end
+      ev = sb_q[0];
+      if (!ev.finalized) return;
+      void'(dec.recs.pop_front());
+
+      // A closed event sends any leading part of its hits, and its trailer
+      // counts what was sent.
+      if (ev.closed && seen.kind == REC_TRAILER && sb_idx < ev.exp.size()) begin
+        want = ev.exp[ev.exp.size()-1];
+        want.hits = sb_idx - 1;
+        want.tflags[TF_TRUNC] = seen.tflags[TF_TRUNC];
+        want.tcount = seen.tcount;
+        sb_idx = ev.exp.size() - 1;
+        $display("closed event %0d: %0d hits sent, trailer flags %b, truncated count %0d", ev.id,
+                 want.hits, seen.tflags, seen.tcount);
+      end else if (sb_idx < ev.exp.size()) begin
+        want = ev.exp[sb_idx];
+      end else begin
+        want = '{default: 0};
+        want.kind = REC_PAD;
+      end
+      why = rec_diff(seen, want);
+      if (why != "")
+        fail($sformatf("event %0d record %0d (block %0d bit %0d): %s differs\n  seen     %s\n  expected %s",
+                       ev.id, sb_idx, seen.block, seen.pos, why, rec_str(seen), rec_str(want)));
+      if (seen.kind == REC_HEADER) begin
+        sb_in_event = 1'b1;
+        ev.hdr_block = seen.block;
+        ev.hdr_pos = seen.pos;
+      end
+      if (seen.kind == REC_HIT) n_hits_sent++;
+      sb_idx++;
+      if (seen.kind == REC_TRAILER) begin
+        if (seen.tflags[TF_TRUNC]) n_trunc_trailers++;
+        ev.trl_last_block = seen.end_pos == 0 ? seen.end_block - 1 : seen.end_block;
+        ev.trl_end_pos = seen.end_pos == 0 ? BLOCK_BITS : seen.end_pos;
+        ev.trl_seen = 1'b1;
+        sb_in_event = 1'b0;
+        sb_idx = 0;
+        void'(sb_q.pop_front());
+      end
+    end
+  endfunction
+
+  // Hits past the cap are discarded, so a finished event leaves nothing behind.
+  function automatic void check_consumed(evb_event ev);
+    for (int c = 0; c < N_COL; c++) begin
+      for (int i = 0; i < hitq[c].size(); i++)
+      if (hitq[c][i].ev_id == ev.id) begin
+        fail($sformatf("event %0d done with a hit left in column %0d", ev.id, c));
+        break;
+      end
+      for (int i = 0; i < mkq[c].size(); i++)
+      if (mkq[c][i].ev_id == ev.id) begin
+        fail($sformatf("event %0d done with its marker left in column %0d", ev.id, c));
+        break;
+      end
+    end
+  endfunction
+
+  // hit cap answer of a finished event (interface 5.10)
+  function automatic void check_cap(evb_event ev);
+    if (ev.closed) return;
+    if (ev.selected_hits > ev.cap)
+      hand(ev.cap_pulses == 1, $sformatf(
+           "event %0d selected %0d hits over a cap of %0d: %0d cap-drop cycles, expected 1",
+           ev.id, ev.selected_hits, ev.cap, ev.cap_pulses));
+    else if (ev.selected_hits < ev.cap)
+      hand(ev.cap_pulses == 0, $sformatf(
+           "event %0d selected %0d hits under a cap of %0d: %0d cap-drop cycles", ev.id,
+           ev.selected_hits, ev.cap, ev.cap_pulses));
+    else
+      hand(ev.cap_pulses <= 1, $sformatf(
+           "event %0d selected exactly the cap of %0d hits: %0d cap-drop cycles", ev.id, ev.cap,
+           ev.cap_pulses));
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // One clk_per cycle
+  // ---------------------------------------------------------------------------
+  // The cycle runs in its own process, which the test thread starts by setting
+  // 'go' and which clears it when the cycle is over. Calling one process keeps
+  // the cycle out of every test, as Verilator inlines tasks.
+  bit go;
+  bit mreset_req;
+  int mreset_len;
+  bit periph_req;
+  int periph_len;
+
+  initial begin
+    go = 1'b0;
+    forever begin
+      wait (go);
+      one_cycle();
+      go = 1'b0;
+    end
+  end
+
+  task automatic cyc();
+    go = 1'b1;
+    wait (!go);
+  endtask
+
+  task automatic one_cycle();
+    bit in_rst;
+    evb_event at_builder;
+
+    @(posedge clk_per);
+    #1;
+    cycle++;
+    phase = cycle % PHASES;
+    now = cycle / PHASES;
+    bx_phase = phase;
+    s_ev_close = 1'b0;
+    close_now = 1'b0;
+    rst_start_now = 1'b0;
+
+    // crossing boundary
+    if (phase == 0) begin
+      if (periph_req) begin
+        periph_req = 1'b0;
+        rst_start_now = 1'b1;
+        apply_periph_reset(periph_len);
+      end
+      if (mreset_req) begin
+        mreset_req = 1'b0;
+        apply_matrix_reset(mreset_len);
+      end
+      matrix_crossing();
+    end
+    in_rst = now < rst_per_until;
+    rst_per = in_rst;
+    s_ev_close = close_now;
+    cfg_hit_cap = set_cap;
+    cfg_pack_hold = set_hold;
+
+    // descriptor, held once offered
+    s_ev_valid = 1'b0;
+    if (!in_rst && offer_q.size() > 0 && (ev_held || cycle >= offer_at[0])) begin
+      s_ev_valid = 1'b1;
+      s_ev_desc  = offer_q[0].desc();
+    end
+    at_builder = building != null ? building : offer_q.size() > 0 ? offer_q[0] : null;
+    s_ev_mreset = at_builder != null && at_builder.mreset;
+
+    // column heads, shown from the cycle their word is written and held until taken
+    for (int c = 0; c < N_COL; c++) begin
+      bit hv = hitq[c].size() > 0 && hitq[c][0].avail <= cycle && cycle > gap_until[c];
+      bit mv = mkq[c].size() > 0 && mkq[c][0].avail <= cycle;
+      s_hit_valid[c] = hv;
+      s_hit_data[c*32+:32] = hv ? hitq[c][0].word : 32'($urandom);
+      s_mk_valid[c] = mv;
+      s_mk_data[c*32+:32] = mv ? mkq[c][0].word : 32'($urandom);
+    end
+
+    // downstream readiness
+    if (stall_left > 0) begin
+      stall_left--;
+      m_block_ready = 1'b0;
+    end else if ($urandom_range(0, 999) < stall_permille) begin
+      stall_left = $urandom_range(1, stall_max);
+      m_block_ready = 1'b0;
+    end else begin
+      m_block_ready = $urandom_range(0, 99) < ready_pct;
+    end
+
+    // -------------------------------------------------------------------------
+    // Sample
+    // -------------------------------------------------------------------------
+    #3;
+    if (rst_prev && in_rst) begin
+      if (m_block_valid || m_ev_done || m_cap_drop || trunc || marker_err)
+        fail("builder output active during the periphery reset");
+    end
+    rst_prev = in_rst;
+    ev_held = s_ev_valid && !s_ev_ready;
+
+    // Transfers in the cycle the reset starts belong to the stream it drops.
+    if (rst_start_now) begin
+      dec.restart();
+      return;
+    end
+
+    if (m_ev_done) begin
+      if (building == null) fail("event done with no event taken");
+      else begin
+        if (building == close_ev && close_now) begin
+          // the trailer was written before the closure reached the builder
+          building.closed = 1'b0;
+          building.mreset = close_old_mreset;
+          building.predict(N_COL);
+          n_closed--;
+        end
+        building.done_cycle = cycle;
+        check_cap(building);
+        if (!building.closed && building.wrong_markers(N_COL) == 0) check_consumed(building);
+        done_list.push_back(building);
+        n_events_done++;
+        if (trace) $display("trace %0d: event %0d done in phase %0d", now, building.id, phase);
+        building = null;
+      end
+    end
+
+    if (s_ev_valid && s_ev_ready && !in_rst) begin
+      building = offer_q.pop_front();
+      void'(offer_at.pop_front());
+      building.accept_cycle = cycle;
+      building.cap = set_cap;
+      if (building.finalized) building.predict(N_COL);
+      sb_q.push_back(building);
+      if (trace) $display("trace %0d: event %0d taken in phase %0d", now, building.id, phase);
+    end
+
+    for (int c = 0; c < N_COL; c++) begin
+      if (s_hit_valid[c] && s_hit_ready[c]) begin
+        item_t it = hitq[c].pop_front();
+        if (building == null || it.ev_id != building.id)
+          fail($sformatf("column %0d hit of event %0d taken while building event %0d", c, it.ev_id,
+                         building == null ? -1 : building.id));
+        else building.hits_read++;
+        if ($urandom_range(0, 99) < gap_pct) gap_until[c] = cycle + 1;
+      end
+      if (s_mk_valid[c] && s_mk_ready[c]) begin
+        item_t it = mkq[c].pop_front();
+        if (building == null || it.ev_id != building.id)
+          fail($sformatf("column %0d marker of event %0d taken while building event %0d", c,
+                         it.ev_id, building == null ? -1 : building.id));
+        else if (it.word[31:26] != building.tag) n_wrong_markers++;
+      end
+    end
+
+    if (m_cap_drop) begin
+      if (building == null) fail("cap drop with no event taken");
+      else begin
+        building.cap_pulses++;
+        if (cap_ev == null && draining == building) begin
+          cap_ev = building;
+          cap_drop_at = now + 1;
+        end
+      end
+    end
+    if (trunc) n_trunc_pulses++;
+    if (marker_err) n_merr_pulses++;
+
+    if (m_block_valid && m_block_ready && !in_rst) begin
+      if (trace) $display("trace %0d: block %0d %h", now, dec.n_blocks, m_block_data);
+      dec.push_block(m_block_data, cycle);
+    end
+    sb_match();
+
+    if (now > watchdog_limit) begin
+      fail("watchdog: crossing limit reached");
+      finish_test();
+    end
+  endtask
+
+  task automatic cycles(int n);
+    repeat (n) cyc();
+  endtask
+
+  task automatic crossings(int n);
+    repeat (n * PHASES) cyc();
+  endtask
+
+  // to the start of the next crossing
+  task automatic next_crossing();
+    do cyc(); while (phase != 0);
+  endtask
+
+  task automatic matrix_reset(int len = 2);
+    mreset_req = 1'b1;
+    mreset_len = len;
+    next_crossing();
+  endtask
+
+  task automatic periph_reset(int len = 2);
+    periph_req = 1'b1;
+    periph_len = len;
+    next_crossing();
+  endtask
+
+  task automatic wait_done(evb_event ev, int max_crossings = 3000);
+    for (int k = 0; k < max_crossings * PHASES && ev.done_cycle < 0; k++) cyc();
+    hand(ev.done_cycle >= 0, $sformatf("event %0d done within %0d crossings", ev.id,
+                                       max_crossings));
+  endtask
+
+  task automatic wait_trailer(evb_event ev, int max_crossings = 3000);
+    for (int k = 0; k < max_crossings * PHASES && !ev.trl_seen; k++) cyc();
+    hand(ev.trl_seen, $sformatf("trailer of event %0d received within %0d crossings", ev.id,
+                                max_crossings));
+  endtask
+
+  // every event built and every block closed and received
+  task automatic settle(int max_crossings = 20000);
+    int k;
+    for (k = 0; k < max_crossings && !idle(); k++) crossings(1);
+    hand(idle(), $sformatf(
+         "all events built: %0d to drain, %0d to offer, %0d in the builder, %0d to receive",
+         drain_q.size() + (draining != null), offer_q.size(), building != null, sb_q.size()));
+    for (k = 0; k < set_hold + 4 + 4 * stall_max && dec.bits.size() > 0; k++) crossings(1);
+    hand(dec.bits.size() == 0, $sformatf(
+         "last block closed within %0d crossings of the last trailer, %0d bits left",
+         set_hold + 4 + 4 * stall_max, dec.bits.size()));
+    hand(!dec.in_event, "no event open at the end of the stream");
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Tests
+  // ---------------------------------------------------------------------------
+`include "tb_evb_tests.svh"
+
+  // ---------------------------------------------------------------------------
+  // Test selection
+  // ---------------------------------------------------------------------------
+  task automatic finish_test();
+    sb_match();
+    hand(n_trunc_pulses == n_trunc_trailers, $sformatf(
+         "trunc high in %0d cycles for %0d truncated trailers", n_trunc_pulses,
+         n_trunc_trailers));
+    hand(n_merr_pulses == n_wrong_markers, $sformatf(
+         "marker_err high in %0d cycles for %0d markers with a wrong tag", n_merr_pulses,
+         n_wrong_markers));
+    $display(
+        "%s: %0d crossings, %0d hand checks, %0d events built, %0d closed, %0d hits sent, %0d blocks, %0d paddings, %0d truncated",
+        test_name, now, hand_checks, n_events_done, n_closed, n_hits_sent, dec.n_blocks, n_pads,
+        n_trunc_trailers);
+    if (errors == 0 && n_events_done > 0) $display("TEST PASSED");
+    else begin
+      $display("%0d mismatches", errors);
+      $display("TEST FAILED");
+    end
+    $finish;
+  endtask
+
+  initial begin
+    int events;
+    errors = 0;
+    hand_checks = 0;
+    cycle = -1;
+    now = 0;
+    phase = 0;
+    if (!$value$plusargs("test=%s", test_name)) test_name = "random";
+    if ($value$plusargs("seed=%d", seed)) void'($urandom(seed));
+    if (!$value$plusargs("events=%d", events)) events = 300;
+    trace = $test$plusargs("trace");
+    watchdog_limit = 200000;
+    $display("test %s", test_name);
+    fork
+      begin
+        #(100 * (watchdog_limit + 1000));
+        fail("watchdog: simulation time limit reached");
+        finish_test();
+      end
+    join_none
+
+    dec = new();
+    next_id = 0;
+    next_tag = 6'($urandom);
+    next_evcnt = $urandom;
+    draining = null;
+    building = null;
+    cap_ev = null;
+    close_ev = null;
+    drain_free_at = 0;
+    fifo_hold_until = 0;
+    rst_per_until = 0;
+    rst_prev = 1'b0;
+    rst_start_now = 1'b0;
+    ev_held = 1'b0;
+    sb_idx = 0;
+    sb_in_event = 1'b0;
+    set_cap = 1023;
+    set_hold = 20;
+    ready_pct = 100;
+    stall_permille = 0;
+    stall_max = 1;
+    stall_left = 0;
+    gap_pct = 0;
+    grant_pct = 100;
+    offer_delay_min = 0;
+    offer_delay_max = 0;
+    drain_gap_max = 0;
+    mreset_req = 1'b0;
+    periph_req = 1'b0;
+    n_trunc_pulses = 0;
+    n_merr_pulses = 0;
+    n_wrong_markers = 0;
+    n_trunc_trailers = 0;
+    n_pads = 0;
+    n_hits_sent = 0;
+    n_events_done = 0;
+    n_closed = 0;
+    for (int c = 0; c < N_COL; c++) gap_until[c] = -1;
+
+    // reset from time zero, since registers start at random values
+    rst_per = 1'b1;
+    bx_phase = '0;
+    cfg_hit_cap = 10'd1023;
+    cfg_pack_hold = 8'd20;
+    s_ev_valid = 1'b0;
+    s_ev_desc = '0;
+    s_ev_close = 1'b0;
+    s_ev_mreset = 1'b0;
+    s_hit_valid = '0;
+    s_hit_data = '0;
+    s_mk_valid = '0;
+    s_mk_data = '0;
+    m_block_ready = 1'b1;
+    rst_per_until = 3;
+    crossings(4);
+
+    case (test_name)
+      "empty_event":    test_empty_event();
+      "one_hit":        test_one_hit();
+      "column_order":   test_column_order();
+      "row_delta":      test_row_delta();
+      "tot_fired":      test_tot_fired();
+      "windows":        test_windows();
+      "hit_cap":        test_hit_cap();
+      "capped_drop":    test_capped_drop();
+      "back_to_back":   test_back_to_back();
+      "hold":           test_hold();
+      "markers":        test_markers();
+      "marker_error":   test_marker_error();
+      "identifiers":    test_identifiers();
+      "mreset_close":   test_mreset_close();
+      "reset_periph":   test_reset_periph();
+      "random":         test_random(events);
+      default:          fail({"unknown test ", test_name});
+    endcase
+    finish_test();
+  end
+
+endmodule

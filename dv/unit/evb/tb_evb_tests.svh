@@ -1,0 +1,519 @@
+// =============================================================================
+// tb_evb_tests.svh : directed and random tests of the event builder
+// =============================================================================
+
+  // ---------------------------------------------------------------------------
+  // Helpers
+  // ---------------------------------------------------------------------------
+  task automatic run_one(evb_event ev, int max_crossings = 3000);
+    queue_event(ev);
+    wait_done(ev, max_crossings);
+  endtask
+
+  task automatic set_cap_idle(int cap);
+    settle();
+    set_cap = cap;
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Event contents
+  // ---------------------------------------------------------------------------
+  // Empty events with every window, one at a time and then back to back.
+  task automatic test_empty_event();
+    evb_event ev;
+    for (int w = 0; w < 4; w++) run_one(new_event(w));
+    settle();
+    for (int k = 0; k < 6; k++) queue_event(new_event(k % 4));
+    settle();
+  endtask
+
+  // One hit in the first, a middle and the last column, each alone.
+  task automatic test_one_hit();
+    int cols[3] = '{0, N_COL / 2, N_COL - 1};
+    for (int w = 0; w < 4; w += 3) begin
+      foreach (cols[i]) begin
+        evb_event ev = new_event(w);
+        add_hit(ev, cols[i], $urandom_range(0, 95), $urandom_range(0, 3), rand_map());
+        run_one(ev);
+        settle();
+      end
+    end
+  endtask
+
+  // Hits over many columns, where the busy low columns finish their drain long
+  // after the high ones, and the builder must still go in column order.
+  task automatic test_column_order();
+    evb_event ev;
+    ev = new_event();
+    fill_column(ev, 0, 40);
+    fill_column(ev, 2, 5);
+    if (N_COL > 3) fill_column(ev, N_COL - 1, 1);
+    if (N_COL > 4) fill_column(ev, N_COL - 2, 3);
+    run_one(ev);
+    settle();
+
+    ev = new_event(1);
+    for (int c = 0; c < N_COL; c++) fill_column(ev, c, c % 3 == 0 ? 4 : N_COL - c);
+    run_one(ev);
+    settle();
+
+    // slow columns and gaps at the heads
+    grant_pct = 40;
+    gap_pct = 50;
+    for (int k = 0; k < 6; k++) begin
+      ev = new_event($urandom_range(0, 3));
+      for (int c = 0; c < N_COL; c++) if ($urandom_range(0, 2) == 0) fill_column(ev, c, $urandom_range(1, 8));
+      queue_event(ev);
+    end
+    settle();
+  endtask
+
+  // Row differences of 0, 1, 15 and 16 within a column, and rows that repeat
+  // across a column boundary, which must restart with an absolute address.
+  task automatic test_row_delta();
+    evb_event ev;
+    int c0 = N_COL > 3 ? 3 : 0;
+    int c1 = c0 + 1 < N_COL ? c0 + 1 : c0;
+    ev = new_event();
+    add_hit(ev, c0, 0, 0, 4'b0001);
+    add_hit(ev, c0, 0, 0, 4'b0010);
+    add_hit(ev, c0, 0, 2, 4'b1000);
+    add_hit(ev, c0, 1, 3, 4'b0100);
+    add_hit(ev, c0, 16, 0, 4'b1111);
+    add_hit(ev, c0, 32, 1, 4'b0011);
+    add_hit(ev, c0, 47, 1, 4'b0110);
+    add_hit(ev, c0, 95, 3, 4'b1001);
+    if (c1 != c0) begin
+      add_hit(ev, c1, 95, 0, 4'b0001);
+      add_hit(ev, c1, 95, 1, 4'b0001);
+    end
+    if (c1 + 1 < N_COL) add_hit(ev, c1 + 1, 95, 1, 4'b0101);
+    if (c1 + 2 < N_COL) add_hit(ev, c1 + 2, 0, 0, 4'b0101);
+    run_one(ev);
+    settle();
+
+    // differences on both sides of the delta range in a window of four crossings
+    ev = new_event(3);
+    begin
+      int diffs[10] = '{0, 15, 16, 1, 14, 17, 0, 2, 13, 12};
+      int row = 0;
+      foreach (diffs[i]) begin
+        row += diffs[i];
+        add_hit(ev, 0, row, diffs[i] == 0 && i > 0 ? 3 : 0, rand_map());
+      end
+    end
+    run_one(ev);
+    settle();
+  endtask
+
+  // Every hit map, with nonzero ToT codes in the fields of pixels that did not
+  // fire, which must not appear in the records.
+  task automatic test_tot_fired();
+    evb_event ev;
+    for (int w = 0; w < 4; w++) begin
+      ev = new_event(w);
+      for (int m = 1; m < 16; m++) add_hit(ev, m % N_COL, 6 * m, m % 4, m);
+      run_one(ev);
+    end
+    settle();
+
+    // codes 1, 14 and 15 in every pixel
+    ev = new_event();
+    for (int v = 0; v < 3; v++) begin
+      bit [3:0] code = v == 0 ? 4'd1 : v == 1 ? 4'd14 : 4'd15;
+      ev.plan[0].push_back(hit_word(10 * v, v, 4'b1111, {4{code}}, 2'd0));
+      ev.plan[0].push_back(hit_word(10 * v + 1, v, 4'b0101, {4'hF, code, 4'hF, code}, 2'd0));
+    end
+    run_one(ev);
+    settle();
+  endtask
+
+  // Effective windows of one to four crossings with every offset, so the
+  // offset field is present only above one.
+  task automatic test_windows();
+    for (int w = 0; w < 4; w++) begin
+      evb_event ev = new_event(w);
+      for (int k = 0; k <= w; k++) begin
+        add_hit(ev, 0, 10 + k, 0, rand_map(), k);
+        add_hit(ev, N_COL - 1, 90 - 20 * k, 1, rand_map(), k);
+      end
+      run_one(ev);
+    end
+    settle();
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Hit cap
+  // ---------------------------------------------------------------------------
+  // Events under, at and over the cap, with hits that already wait in the
+  // FIFOs, so the builder discards them.
+  task automatic test_hit_cap();
+    evb_event ev;
+    int sizes[6] = '{4, 5, 6, 7, 20, 60};
+    set_cap_idle(5);
+    foreach (sizes[i]) begin
+      ev = new_event($urandom_range(0, 3));
+      for (int k = 0; k < sizes[i]; k++) add_hit(ev, (k * 7) % N_COL, k % 96, k % 4, rand_map());
+      // all hits in the FIFOs before the builder starts
+      offer_delay_max = 0;
+      queue_event(ev);
+      wait_done(ev);
+      settle();
+      hand(ev.exp[ev.exp.size()-1].hits == (sizes[i] < 5 ? sizes[i] : 5), $sformatf(
+           "model sends %0d hits of %0d", ev.exp[ev.exp.size()-1].hits, sizes[i]));
+    end
+
+    // cap of one, and the largest cap against a larger event
+    set_cap_idle(1);
+    ev = new_event();
+    add_hit(ev, 0, 1, 0, 4'b0001);
+    add_hit(ev, N_COL - 1, 2, 0, 4'b0001);
+    run_one(ev);
+    set_cap_idle(1023);
+    ev = new_event();
+    for (int c = 0; c < N_COL; c++) for (int k = 0; k < 1100 / N_COL + 1; k++) add_hit(ev, c, k % 96, k % 4, rand_map());
+    run_one(ev, 6000);
+    settle();
+  endtask
+
+  // The cap is reached while the columns still hold entries of the event, so
+  // the cap drop empties them and their markers carry the dropped count.
+  task automatic test_capped_drop();
+    evb_event ev;
+    set_cap_idle(10);
+    for (int slow = 0; slow < 2; slow++) begin
+      ready_pct = slow ? 30 : 100;
+      ev = new_event();
+      for (int c = 0; c < N_COL; c++) for (int k = 0; k < 60; k++) add_hit(ev, c, k, 0, rand_map());
+      run_one(ev);
+      settle();
+      hand(ev.total_dropped(N_COL) > 0, $sformatf("event %0d: entries dropped by the cap", ev.id));
+      hand(ev.exp[ev.exp.size()-1].tcount == N_COL * 60 - 10, $sformatf(
+           "model: %0d sent and %0d truncated of %0d", ev.exp[ev.exp.size()-1].hits,
+           ev.exp[ev.exp.size()-1].tcount, N_COL * 60));
+    end
+    ready_pct = 100;
+
+    // A full matrix selected: the truncated count saturates.
+    set_cap_idle(3);
+    ev = new_event(3);
+    for (int c = 0; c < N_COL; c++)
+    for (int r = 0; r < 96; r++) for (int rc = 0; rc < 4; rc++) for (int e = 0; e < 6; e++)
+      add_hit(ev, c, r, rc, rand_map());
+    run_one(ev, 6000);
+    settle();
+
+    // the cap exactly met leaves the event whole
+    set_cap_idle(N_COL * 2);
+    ev = new_event();
+    for (int c = 0; c < N_COL; c++) for (int k = 0; k < 2; k++) add_hit(ev, c, 40 + k, 1, rand_map());
+    run_one(ev);
+    settle();
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Packing and hold
+  // ---------------------------------------------------------------------------
+  // Events queued together follow each other without padding, each header in
+  // the block of the trailer before it where the block has room.
+  task automatic test_back_to_back();
+    evb_event evq[$];
+    set_hold = 20;
+    for (int k = 0; k < 12; k++) begin
+      evb_event ev = new_event($urandom_range(0, 3));
+      if (k % 3 != 0) fill_column(ev, $urandom_range(0, N_COL - 1), $urandom_range(1, 4));
+      queue_event(ev);
+      evq.push_back(ev);
+    end
+    settle();
+    for (int k = 1; k < evq.size(); k++) begin
+      int want_block = evq[k-1].trl_end_pos <= 60 ? evq[k-1].trl_last_block : evq[k-1].trl_last_block + 1;
+      int want_pos = evq[k-1].trl_end_pos <= 60 ? evq[k-1].trl_end_pos : 0;
+      hand(evq[k].hdr_block == want_block && evq[k].hdr_pos == want_pos, $sformatf(
+           "event %0d header at block %0d bit %0d, expected block %0d bit %0d after the trailer",
+           evq[k].id, evq[k].hdr_block, evq[k].hdr_pos, want_block, want_pos));
+    end
+    hand(n_pads == 1, $sformatf("%0d paddings in the stream, expected 1 at its end", n_pads));
+  endtask
+
+  // The partial block after a trailer waits PACK_HOLD crossings for the next
+  // header, then closes with padding.
+  task automatic test_hold();
+    evb_event a;
+    evb_event b;
+    int waited;
+    int holds[4] = '{10, 1, 0, 255};
+    foreach (holds[i]) begin
+      set_hold = holds[i];
+
+      // alone: closed with padding after the hold
+      a = new_event();
+      add_hit(a, 0, 5, 1, 4'b0011);
+      queue_event(a);
+      wait_done(a);
+      wait_trailer(a, set_hold + 10);
+      waited = dec.block_cycle[a.trl_last_block] - a.done_cycle;
+      hand(waited >= PHASES * (set_hold - 1) && waited <= PHASES * (set_hold + 2), $sformatf(
+           "hold %0d: trailer block sent %0d cycles after the trailer", set_hold, waited));
+      settle();
+
+      // next trigger four crossings before the hold ends: the header joins
+      if (set_hold >= 6) begin
+        a = new_event();
+        run_one(a);
+        b = new_event();
+        crossings(set_hold - 4);
+        run_one(b);
+        settle();
+        hand(b.hdr_block == a.trl_last_block && b.hdr_pos == a.trl_end_pos, $sformatf(
+             "hold %0d: header at block %0d bit %0d, trailer ended at block %0d bit %0d",
+             set_hold, b.hdr_block, b.hdr_pos, a.trl_last_block, a.trl_end_pos));
+      end
+
+      // next trigger after the hold: the header opens a new block
+      a = new_event();
+      run_one(a);
+      b = new_event();
+      crossings(set_hold + 4);
+      run_one(b);
+      settle();
+      hand(b.hdr_pos == 0 && b.hdr_block == a.trl_last_block + 1, $sformatf(
+           "hold %0d: late header at block %0d bit %0d, trailer ended in block %0d", set_hold,
+           b.hdr_block, b.hdr_pos, a.trl_last_block));
+    end
+
+    // Two events that end exactly on a block boundary (113 and 79 bits): the
+    // full block leaves without waiting for the hold.
+    set_hold = 30;
+    a = new_event(1);
+    add_hit(a, 0, 7, 2, 4'b0111, 1);
+    b = new_event();
+    queue_event(a);
+    queue_event(b);
+    wait_done(b);
+    wait_trailer(b, 10);
+    hand(b.trl_end_pos == BLOCK_BITS && a.hdr_pos == 0, $sformatf(
+         "stimulus: events from bit %0d end at bit %0d", a.hdr_pos, b.trl_end_pos));
+    if (b.trl_seen) begin
+      waited = dec.block_cycle[b.trl_last_block] - b.done_cycle;
+      hand(waited <= 2 * PHASES, $sformatf("full block sent %0d cycles after the trailer", waited));
+    end
+    settle();
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Markers and identifiers
+  // ---------------------------------------------------------------------------
+  // Markers with dropped counts of an event that reached no cap, alone and
+  // summing past the 16-bit truncated count, and markers that wait behind slow
+  // hit columns.
+  task automatic test_markers();
+    evb_event ev;
+    ev = new_event();
+    fill_column(ev, 0, 3);
+    ev.extra_dropped[N_COL > 5 ? 5 : N_COL - 1] = 3;
+    run_one(ev);
+    settle();
+
+    ev = new_event(2);
+    for (int c = 0; c < N_COL; c++) begin
+      if (c % 4 == 1) fill_column(ev, c, 2);
+      ev.extra_dropped[c] = 4095;
+    end
+    run_one(ev);
+    settle();
+
+    // every column empty, its marker alone
+    grant_pct = 30;
+    gap_pct = 70;
+    ev = new_event();
+    run_one(ev);
+    ev = new_event();
+    fill_column(ev, N_COL - 1, 20);
+    run_one(ev);
+    settle();
+  endtask
+
+  // An end marker with another tag: the event completes with the flag.
+  task automatic test_marker_error();
+    evb_event ev;
+    int col = N_COL > 2 ? 2 : 0;
+    ev = new_event();
+    fill_column(ev, 0, 3);
+    if (N_COL > 3) fill_column(ev, N_COL - 1, 3);
+    ev.mk_tag[col] = ev.tag + 1;
+    run_one(ev);
+    settle();
+    periph_reset(2);
+    crossings(2);
+    ev = new_event();
+    fill_column(ev, 0, 2);
+    run_one(ev);
+    settle();
+  endtask
+
+  // Header identifiers at their extremes and each flag alone, repeated in the
+  // trailer.
+  task automatic test_identifiers();
+    bit [31:0] counts[4] = '{32'hFFFF_FFFF, 32'h0001_0000, 32'h0000_0000, 32'hA5A5_5A5A};
+    bit [11:0] bunches[4] = '{12'hFFF, 12'h000, 12'h801, 12'h7FE};
+    bit [5:0] tags[4] = '{6'd63, 6'd0, 6'd32, 6'd31};
+    for (int k = 0; k < 4; k++) begin
+      evb_event ev = new_event(k);
+      ev.evcnt = counts[k];
+      ev.bcnt = bunches[k];
+      ev.tag = tags[k];
+      ev.hflags = 6'd0;
+      ev.set_tags();
+      add_hit(ev, k % N_COL, k, 0, 4'b0001);
+      queue_event(ev);
+    end
+    for (int f = 0; f <= 6; f++) begin
+      evb_event ev = new_event();
+      ev.hflags = f < 6 ? 6'd1 << f : 6'h3F;
+      queue_event(ev);
+    end
+    settle();
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Resets
+  // ---------------------------------------------------------------------------
+  // A matrix reset while an event is built: it closes at once with the flag,
+  // and the events behind it follow without hits and with the flag.
+  task automatic test_mreset_close();
+    evb_event a;
+    evb_event b;
+    evb_event c;
+    evb_event d;
+    grant_pct = 50;
+    a = new_event();
+    for (int col = 0; col < N_COL; col++) fill_column(a, col, 30);
+    b = new_event(1);
+    fill_column(b, 0, 4);
+    c = new_event();
+    fill_column(c, N_COL - 1, 4);
+    queue_event(a);
+    queue_event(b);
+    queue_event(c);
+    for (int k = 0; k < 3000 && !(building == a && a.hits_read > 10); k++) cyc();
+    hand(building == a && a.hits_read > 10, "stimulus: first event built when the reset comes");
+    matrix_reset(2);
+    hand(close_ev == a, "stimulus: first event closed");
+    wait_done(a, 10);
+    if (a.done_cycle >= 0)
+      hand(a.done_cycle - close_cycle <= 2 * PHASES, $sformatf(
+           "closed event done %0d cycles after the close", a.done_cycle - close_cycle));
+    settle();
+    hand(b.mreset && c.mreset && b.written_hits(N_COL) == 0, "stimulus: later events flagged");
+
+    // a reset with no event in the builder, one queued behind it
+    offer_delay_min = 60;
+    offer_delay_max = 60;
+    d = new_event();
+    fill_column(d, 0, 50);
+    queue_event(d);
+    crossings(2);
+    hand(building == null, "stimulus: builder idle when the reset comes");
+    matrix_reset(3);
+    settle();
+    offer_delay_min = 0;
+    offer_delay_max = 0;
+
+    // and the next event carries neither hits lost nor the flag
+    grant_pct = 100;
+    d = new_event();
+    fill_column(d, 0, 5);
+    run_one(d);
+    settle();
+  endtask
+
+  // A periphery reset in the middle of an event and with a block held, then
+  // an event offered in the first cycle after the reset.
+  task automatic test_reset_periph();
+    evb_event a;
+    grant_pct = 50;
+    for (int round = 0; round < 3; round++) begin
+      a = new_event();
+      for (int col = 0; col < N_COL; col++) fill_column(a, col, 20);
+      queue_event(a);
+      if (round == 1) ready_pct = 0;
+      for (int k = 0; k < 3000 && !(building == a && (a.hits_read > 5 || k > 300)); k++) cyc();
+      hand(building == a, "stimulus: event built when the reset comes");
+      periph_reset(2 + round);
+      ready_pct = 100;
+      a = new_event(2);
+      fill_column(a, 0, 6);
+      queue_event(a, now + 2 + round);
+      settle();
+      hand(a.hdr_pos == 0, $sformatf("header after the reset at bit %0d", a.hdr_pos));
+      $display("reset round %0d: event offered in cycle %0d, the first after the reset, taken in cycle %0d",
+               round, PHASES * rst_per_until, a.accept_cycle);
+    end
+
+    // a reset while a partial block waits for its hold
+    set_hold = 40;
+    a = new_event();
+    fill_column(a, 0, 2);
+    run_one(a);
+    crossings(3);
+    periph_reset(2);
+    a = new_event();
+    fill_column(a, 1 % N_COL, 2);
+    queue_event(a, now + 2);
+    settle();
+    hand(a.hdr_pos == 0, "header after a reset starts a block");
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Random events and backpressure
+  // ---------------------------------------------------------------------------
+  task automatic test_random(int events);
+    int made;
+    int big_pct;
+    int col_pct;
+    int arrive_pct;
+    int mreset_per;
+    int phase_len;
+    made = 0;
+    ready_pct = $urandom_range(10, 100);
+    stall_permille = $urandom_range(0, 20);
+    stall_max = $urandom_range(1, 60);
+    gap_pct = $urandom_range(0, 100);
+    grant_pct = $urandom_range(50, 100);
+    offer_delay_max = $urandom_range(0, 30);
+    drain_gap_max = $urandom_range(0, 5);
+    big_pct = $urandom_range(0, 8);
+    col_pct = $urandom_range(5, 40);
+    arrive_pct = $urandom_range(2, 40);
+    mreset_per = $test$plusargs("mreset") ? $urandom_range(300, 1500) : 0;
+    $display(
+        "random: ready %0d%%, stalls %0d/1000 up to %0d, head gaps %0d%%, grants %0d%%, offer delay 0..%0d, big %0d%%, columns %0d%%, arrivals %0d%%, matrix resets 1/%0d",
+        ready_pct, stall_permille, stall_max, gap_pct, grant_pct, offer_delay_max, big_pct,
+        col_pct, arrive_pct, mreset_per);
+
+    while (made < events) begin
+      // settings change only while the builder is idle
+      settle();
+      set_cap = $urandom_range(0, 2) == 0 ? $urandom_range(1, 40) : 1023;
+      set_hold = $urandom_range(0, 3) == 0 ? 0 : $urandom_range(1, 40);
+      phase_len = $urandom_range(10, 60);
+      if (trace) $display("trace %0d: cap %0d hold %0d", now, set_cap, set_hold);
+      for (int k = 0; k < phase_len && made < events; ) begin
+        if (drain_q.size() < 8 && $urandom_range(0, 99) < arrive_pct) begin
+          evb_event ev = new_event($urandom_range(0, 3));
+          bit big = $urandom_range(0, 99) < big_pct;
+          for (int c = 0; c < N_COL; c++) begin
+            if (big && $urandom_range(0, 1) == 0) fill_column(ev, c, $urandom_range(10, 150));
+            else if ($urandom_range(0, 99) < col_pct) fill_column(ev, c, $urandom_range(1, 6));
+          end
+          queue_event(ev);
+          made++;
+          k++;
+        end
+        if (mreset_per > 0 && $urandom_range(0, mreset_per) == 0) matrix_reset($urandom_range(2, 3));
+        else crossings(1);
+      end
+    end
+    settle();
+  endtask
