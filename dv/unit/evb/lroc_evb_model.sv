@@ -69,6 +69,12 @@ package lroc_evb_model_pkg;
     return t;
   endfunction
 
+  function automatic bit [3:0] rand_map();
+    bit [3:0] m;
+    do m = $urandom; while (m == 0);
+    return m;
+  endfunction
+
   function automatic string rec_str(rec_t r);
     case (r.kind)
       REC_HEADER:
@@ -144,6 +150,30 @@ package lroc_evb_model_pkg;
       trl_last_block = -1;
       trl_end_pos = -1;
       trl_seen = 1'b0;
+    endfunction
+
+    // a hit with random ToT codes, and random codes in the fields of pixels
+    // that did not fire unless 'clean' is set
+    function void add_hit(int col, int row, int rcol, bit [3:0] hmap, int offset = -1,
+                          bit clean = 1'b0);
+      bit [15:0] tots;
+      for (int b = 0; b < 4; b++) begin
+        tots[4*b+:4] = hmap[b] ? 4'($urandom_range(1, 15)) : clean ? 4'd0 : 4'($urandom);
+      end
+      if (offset < 0) offset = $urandom_range(0, window);
+      plan[col].push_back(hit_word(row, rcol, hmap, tots, offset));
+    endfunction
+
+    // random region hits of one column in drain order
+    function void fill_column(int col, int regions, int extra_pct = 20);
+      int keys[$];
+      for (int k = 0; k < regions; k++) keys.push_back($urandom_range(0, 383));
+      keys.sort();
+      foreach (keys[k]) begin
+        if (k > 0 && keys[k] == keys[k-1]) continue;
+        add_hit(col, keys[k] / 4, keys[k] % 4, rand_map());
+        while ($urandom_range(0, 99) < extra_pct) add_hit(col, keys[k] / 4, keys[k] % 4, rand_map());
+      end
     endfunction
 
     function bit [57:0] desc();

@@ -100,6 +100,7 @@ module tb_evb #(
   int          now;
   int          phase;
   int          watchdog_limit;
+  int          n_col;
   bit          trace;
 
   // settings as driven
@@ -196,36 +197,6 @@ module tb_evb #(
     return ev;
   endfunction
 
-  // a hit with random ToT codes, which are nonzero for the fired pixels only
-  // where 'clean' is set
-  function automatic void add_hit(evb_event ev, int col, int row, int rcol, bit [3:0] hmap,
-                                  int offset = -1, bit clean = 1'b0);
-    bit [15:0] tots;
-    for (int b = 0; b < 4; b++) begin
-      tots[4*b+:4] = hmap[b] ? 4'($urandom_range(1, 15)) : clean ? 4'd0 : 4'($urandom);
-    end
-    if (offset < 0) offset = $urandom_range(0, ev.window);
-    ev.plan[col].push_back(hit_word(row, rcol, hmap, tots, offset));
-  endfunction
-
-  function automatic bit [3:0] rand_map();
-    bit [3:0] m;
-    do m = $urandom; while (m == 0);
-    return m;
-  endfunction
-
-  // random region hits of one column in drain order
-  function automatic void fill_column(evb_event ev, int col, int regions, int extra_pct = 20);
-    int keys[$];
-    for (int k = 0; k < regions; k++) keys.push_back($urandom_range(0, 383));
-    keys.sort();
-    foreach (keys[k]) begin
-      if (k > 0 && keys[k] == keys[k-1]) continue;
-      add_hit(ev, col, keys[k] / 4, keys[k] % 4, rand_map());
-      while ($urandom_range(0, 99) < extra_pct) add_hit(ev, col, keys[k] / 4, keys[k] % 4, rand_map());
-    end
-  endfunction
-
   // the event's trigger: its drain may start from crossing 'at'
   function automatic void queue_event(evb_event ev, int at = -1);
     drain_q.push_back(ev);
@@ -241,7 +212,7 @@ module tb_evb #(
   // Matrix and end-of-column FIFOs, once per crossing at phase 0
   // ---------------------------------------------------------------------------
   function automatic void flush_fifos();
-    for (int c = 0; c < N_COL; c++) begin
+    for (int c = 0; c < n_col; c++) begin
       hitq[c].delete();
       mkq[c].delete();
     end
@@ -257,7 +228,7 @@ module tb_evb #(
     // cap drop evaluated by the columns in this crossing
     if (cap_ev != null && now >= cap_drop_at) begin
       if (draining == cap_ev) begin
-        for (int c = 0; c < N_COL; c++) begin
+        for (int c = 0; c < n_col; c++) begin
           if (cap_ev.mk_done[c]) continue;
           cap_ev.dropped[c] += cap_ev.plan[c].size();
           cap_ev.plan[c].delete();
@@ -269,7 +240,7 @@ module tb_evb #(
     // grants and end markers
     if (draining != null) begin
       all_done = 1'b1;
-      for (int c = 0; c < N_COL; c++) begin
+      for (int c = 0; c < n_col; c++) begin
         item_t it;
         if (draining.mk_done[c]) continue;
         it.avail = PHASES * (now + 1);
@@ -477,7 +448,7 @@ module tb_evb #(
 
   // Hits past the cap are discarded, so a finished event leaves nothing behind.
   function automatic void check_consumed(evb_event ev);
-    for (int c = 0; c < N_COL; c++) begin
+    for (int c = 0; c < n_col; c++) begin
       for (int i = 0; i < hitq[c].size(); i++)
       if (hitq[c][i].ev_id == ev.id) begin
         fail($sformatf("event %0d done with a hit left in column %0d", ev.id, c));
@@ -577,7 +548,7 @@ module tb_evb #(
     s_ev_mreset = at_builder != null && at_builder.mreset;
 
     // column heads, shown from the cycle their word is written and held until taken
-    for (int c = 0; c < N_COL; c++) begin
+    for (int c = 0; c < n_col; c++) begin
       bit hv = hitq[c].size() > 0 && hitq[c][0].avail <= cycle && cycle > gap_until[c];
       bit mv = mkq[c].size() > 0 && mkq[c][0].avail <= cycle;
       s_hit_valid[c] = hv;
@@ -644,7 +615,7 @@ module tb_evb #(
       if (trace) $display("trace %0d: event %0d taken in phase %0d", now, building.id, phase);
     end
 
-    for (int c = 0; c < N_COL; c++) begin
+    for (int c = 0; c < n_col; c++) begin
       if (s_hit_valid[c] && s_hit_ready[c]) begin
         item_t it = hitq[c].pop_front();
         if (building == null || it.ev_id != building.id)
@@ -770,6 +741,7 @@ module tb_evb #(
     int events;
     errors = 0;
     hand_checks = 0;
+    n_col = N_COL;
     cycle = -1;
     now = 0;
     phase = 0;
@@ -824,7 +796,7 @@ module tb_evb #(
     n_hits_sent = 0;
     n_events_done = 0;
     n_closed = 0;
-    for (int c = 0; c < N_COL; c++) gap_until[c] = -1;
+    for (int c = 0; c < n_col; c++) gap_until[c] = -1;
 
     // reset from time zero, since registers start at random values
     rst_per = 1'b1;

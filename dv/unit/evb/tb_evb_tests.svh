@@ -29,11 +29,11 @@
 
   // One hit in the first, a middle and the last column, each alone.
   task automatic test_one_hit();
-    int cols[3] = '{0, N_COL / 2, N_COL - 1};
+    int cols[3] = '{0, n_col / 2, n_col - 1};
     for (int w = 0; w < 4; w += 3) begin
       foreach (cols[i]) begin
         evb_event ev = new_event(w);
-        add_hit(ev, cols[i], $urandom_range(0, 95), $urandom_range(0, 3), rand_map());
+        ev.add_hit(cols[i], $urandom_range(0, 95), $urandom_range(0, 3), rand_map());
         run_one(ev);
         settle();
       end
@@ -45,15 +45,15 @@
   task automatic test_column_order();
     evb_event ev;
     ev = new_event();
-    fill_column(ev, 0, 40);
-    fill_column(ev, 2, 5);
-    if (N_COL > 3) fill_column(ev, N_COL - 1, 1);
-    if (N_COL > 4) fill_column(ev, N_COL - 2, 3);
+    ev.fill_column(0, 40);
+    ev.fill_column(2, 5);
+    if (n_col > 3) ev.fill_column(n_col - 1, 1);
+    if (n_col > 4) ev.fill_column(n_col - 2, 3);
     run_one(ev);
     settle();
 
     ev = new_event(1);
-    for (int c = 0; c < N_COL; c++) fill_column(ev, c, c % 3 == 0 ? 4 : N_COL - c);
+    for (int c = 0; c < n_col; c++) ev.fill_column(c, c % 3 == 0 ? 4 : n_col - c);
     run_one(ev);
     settle();
 
@@ -62,7 +62,7 @@
     gap_pct = 50;
     for (int k = 0; k < 6; k++) begin
       ev = new_event($urandom_range(0, 3));
-      for (int c = 0; c < N_COL; c++) if ($urandom_range(0, 2) == 0) fill_column(ev, c, $urandom_range(1, 8));
+      for (int c = 0; c < n_col; c++) if ($urandom_range(0, 2) == 0) ev.fill_column(c, $urandom_range(1, 8));
       queue_event(ev);
     end
     settle();
@@ -72,23 +72,23 @@
   // across a column boundary, which must restart with an absolute address.
   task automatic test_row_delta();
     evb_event ev;
-    int c0 = N_COL > 3 ? 3 : 0;
-    int c1 = c0 + 1 < N_COL ? c0 + 1 : c0;
+    int c0 = n_col > 3 ? 3 : 0;
+    int c1 = c0 + 1 < n_col ? c0 + 1 : c0;
     ev = new_event();
-    add_hit(ev, c0, 0, 0, 4'b0001);
-    add_hit(ev, c0, 0, 0, 4'b0010);
-    add_hit(ev, c0, 0, 2, 4'b1000);
-    add_hit(ev, c0, 1, 3, 4'b0100);
-    add_hit(ev, c0, 16, 0, 4'b1111);
-    add_hit(ev, c0, 32, 1, 4'b0011);
-    add_hit(ev, c0, 47, 1, 4'b0110);
-    add_hit(ev, c0, 95, 3, 4'b1001);
+    ev.add_hit(c0, 0, 0, 4'b0001);
+    ev.add_hit(c0, 0, 0, 4'b0010);
+    ev.add_hit(c0, 0, 2, 4'b1000);
+    ev.add_hit(c0, 1, 3, 4'b0100);
+    ev.add_hit(c0, 16, 0, 4'b1111);
+    ev.add_hit(c0, 32, 1, 4'b0011);
+    ev.add_hit(c0, 47, 1, 4'b0110);
+    ev.add_hit(c0, 95, 3, 4'b1001);
     if (c1 != c0) begin
-      add_hit(ev, c1, 95, 0, 4'b0001);
-      add_hit(ev, c1, 95, 1, 4'b0001);
+      ev.add_hit(c1, 95, 0, 4'b0001);
+      ev.add_hit(c1, 95, 1, 4'b0001);
     end
-    if (c1 + 1 < N_COL) add_hit(ev, c1 + 1, 95, 1, 4'b0101);
-    if (c1 + 2 < N_COL) add_hit(ev, c1 + 2, 0, 0, 4'b0101);
+    if (c1 + 1 < n_col) ev.add_hit(c1 + 1, 95, 1, 4'b0101);
+    if (c1 + 2 < n_col) ev.add_hit(c1 + 2, 0, 0, 4'b0101);
     run_one(ev);
     settle();
 
@@ -99,7 +99,7 @@
       int row = 0;
       foreach (diffs[i]) begin
         row += diffs[i];
-        add_hit(ev, 0, row, diffs[i] == 0 && i > 0 ? 3 : 0, rand_map());
+        ev.add_hit(0, row, diffs[i] == 0 && i > 0 ? 3 : 0, rand_map());
       end
     end
     run_one(ev);
@@ -112,7 +112,7 @@
     evb_event ev;
     for (int w = 0; w < 4; w++) begin
       ev = new_event(w);
-      for (int m = 1; m < 16; m++) add_hit(ev, m % N_COL, 6 * m, m % 4, m);
+      for (int m = 1; m < 16; m++) ev.add_hit(m % n_col, 6 * m, m % 4, m);
       run_one(ev);
     end
     settle();
@@ -134,8 +134,8 @@
     for (int w = 0; w < 4; w++) begin
       evb_event ev = new_event(w);
       for (int k = 0; k <= w; k++) begin
-        add_hit(ev, 0, 10 + k, 0, rand_map(), k);
-        add_hit(ev, N_COL - 1, 90 - 20 * k, 1, rand_map(), k);
+        ev.add_hit(0, 10 + k, 0, rand_map(), k);
+        ev.add_hit(n_col - 1, 90 - 20 * k, 1, rand_map(), k);
       end
       run_one(ev);
     end
@@ -153,7 +153,7 @@
     set_cap_idle(5);
     foreach (sizes[i]) begin
       ev = new_event($urandom_range(0, 3));
-      for (int k = 0; k < sizes[i]; k++) add_hit(ev, (k * 7) % N_COL, k % 96, k % 4, rand_map());
+      for (int k = 0; k < sizes[i]; k++) ev.add_hit((k * 7) % n_col, k % 96, k % 4, rand_map());
       // all hits in the FIFOs before the builder starts
       offer_delay_max = 0;
       queue_event(ev);
@@ -166,12 +166,12 @@
     // cap of one, and the largest cap against a larger event
     set_cap_idle(1);
     ev = new_event();
-    add_hit(ev, 0, 1, 0, 4'b0001);
-    add_hit(ev, N_COL - 1, 2, 0, 4'b0001);
+    ev.add_hit(0, 1, 0, 4'b0001);
+    ev.add_hit(n_col - 1, 2, 0, 4'b0001);
     run_one(ev);
     set_cap_idle(1023);
     ev = new_event();
-    for (int c = 0; c < N_COL; c++) for (int k = 0; k < 1100 / N_COL + 1; k++) add_hit(ev, c, k % 96, k % 4, rand_map());
+    for (int c = 0; c < n_col; c++) for (int k = 0; k < 1100 / n_col + 1; k++) ev.add_hit(c, k % 96, k % 4, rand_map());
     run_one(ev, 6000);
     settle();
   endtask
@@ -184,29 +184,29 @@
     for (int slow = 0; slow < 2; slow++) begin
       ready_pct = slow ? 30 : 100;
       ev = new_event();
-      for (int c = 0; c < N_COL; c++) for (int k = 0; k < 60; k++) add_hit(ev, c, k, 0, rand_map());
+      for (int c = 0; c < n_col; c++) for (int k = 0; k < 60; k++) ev.add_hit(c, k, 0, rand_map());
       run_one(ev);
       settle();
-      hand(ev.total_dropped(N_COL) > 0, $sformatf("event %0d: entries dropped by the cap", ev.id));
-      hand(ev.exp[ev.exp.size()-1].tcount == N_COL * 60 - 10, $sformatf(
+      hand(ev.total_dropped(n_col) > 0, $sformatf("event %0d: entries dropped by the cap", ev.id));
+      hand(ev.exp[ev.exp.size()-1].tcount == n_col * 60 - 10, $sformatf(
            "model: %0d sent and %0d truncated of %0d", ev.exp[ev.exp.size()-1].hits,
-           ev.exp[ev.exp.size()-1].tcount, N_COL * 60));
+           ev.exp[ev.exp.size()-1].tcount, n_col * 60));
     end
     ready_pct = 100;
 
     // A full matrix selected: the truncated count saturates.
     set_cap_idle(3);
     ev = new_event(3);
-    for (int c = 0; c < N_COL; c++)
+    for (int c = 0; c < n_col; c++)
     for (int r = 0; r < 96; r++) for (int rc = 0; rc < 4; rc++) for (int e = 0; e < 6; e++)
-      add_hit(ev, c, r, rc, rand_map());
+      ev.add_hit(c, r, rc, rand_map());
     run_one(ev, 6000);
     settle();
 
     // the cap exactly met leaves the event whole
-    set_cap_idle(N_COL * 2);
+    set_cap_idle(n_col * 2);
     ev = new_event();
-    for (int c = 0; c < N_COL; c++) for (int k = 0; k < 2; k++) add_hit(ev, c, 40 + k, 1, rand_map());
+    for (int c = 0; c < n_col; c++) for (int k = 0; k < 2; k++) ev.add_hit(c, 40 + k, 1, rand_map());
     run_one(ev);
     settle();
   endtask
@@ -221,7 +221,7 @@
     set_hold = 20;
     for (int k = 0; k < 12; k++) begin
       evb_event ev = new_event($urandom_range(0, 3));
-      if (k % 3 != 0) fill_column(ev, $urandom_range(0, N_COL - 1), $urandom_range(1, 4));
+      if (k % 3 != 0) ev.fill_column($urandom_range(0, n_col - 1), $urandom_range(1, 4));
       queue_event(ev);
       evq.push_back(ev);
     end
@@ -248,7 +248,7 @@
 
       // alone: closed with padding after the hold
       a = new_event();
-      add_hit(a, 0, 5, 1, 4'b0011);
+      a.add_hit(0, 5, 1, 4'b0011);
       queue_event(a);
       wait_done(a);
       wait_trailer(a, set_hold + 10);
@@ -282,11 +282,21 @@
            b.hdr_block, b.hdr_pos, a.trl_last_block));
     end
 
+    // Hits that trickle in slower than a zero hold: no padding inside the event.
+    set_hold = 0;
+    grant_pct = 10;
+    a = new_event(1);
+    a.fill_column(0, 10, 0);
+    a.fill_column(n_col - 1, 5, 0);
+    run_one(a);
+    settle();
+    grant_pct = 100;
+
     // Two events that end exactly on a block boundary (113 and 79 bits): the
     // full block leaves without waiting for the hold.
     set_hold = 30;
     a = new_event(1);
-    add_hit(a, 0, 7, 2, 4'b0111, 1);
+    a.add_hit(0, 7, 2, 4'b0111, 1);
     b = new_event();
     queue_event(a);
     queue_event(b);
@@ -310,14 +320,14 @@
   task automatic test_markers();
     evb_event ev;
     ev = new_event();
-    fill_column(ev, 0, 3);
-    ev.extra_dropped[N_COL > 5 ? 5 : N_COL - 1] = 3;
+    ev.fill_column(0, 3);
+    ev.extra_dropped[n_col > 5 ? 5 : n_col - 1] = 3;
     run_one(ev);
     settle();
 
     ev = new_event(2);
-    for (int c = 0; c < N_COL; c++) begin
-      if (c % 4 == 1) fill_column(ev, c, 2);
+    for (int c = 0; c < n_col; c++) begin
+      if (c % 4 == 1) ev.fill_column(c, 2);
       ev.extra_dropped[c] = 4095;
     end
     run_one(ev);
@@ -329,7 +339,7 @@
     ev = new_event();
     run_one(ev);
     ev = new_event();
-    fill_column(ev, N_COL - 1, 20);
+    ev.fill_column(n_col - 1, 20);
     run_one(ev);
     settle();
   endtask
@@ -337,17 +347,17 @@
   // An end marker with another tag: the event completes with the flag.
   task automatic test_marker_error();
     evb_event ev;
-    int col = N_COL > 2 ? 2 : 0;
+    int col = n_col > 2 ? 2 : 0;
     ev = new_event();
-    fill_column(ev, 0, 3);
-    if (N_COL > 3) fill_column(ev, N_COL - 1, 3);
+    ev.fill_column(0, 3);
+    if (n_col > 3) ev.fill_column(n_col - 1, 3);
     ev.mk_tag[col] = ev.tag + 1;
     run_one(ev);
     settle();
     periph_reset(2);
     crossings(2);
     ev = new_event();
-    fill_column(ev, 0, 2);
+    ev.fill_column(0, 2);
     run_one(ev);
     settle();
   endtask
@@ -365,7 +375,7 @@
       ev.tag = tags[k];
       ev.hflags = 6'd0;
       ev.set_tags();
-      add_hit(ev, k % N_COL, k, 0, 4'b0001);
+      ev.add_hit(k % n_col, k, 0, 4'b0001);
       queue_event(ev);
     end
     for (int f = 0; f <= 6; f++) begin
@@ -388,11 +398,11 @@
     evb_event d;
     grant_pct = 50;
     a = new_event();
-    for (int col = 0; col < N_COL; col++) fill_column(a, col, 30);
+    for (int col = 0; col < n_col; col++) a.fill_column(col, 30);
     b = new_event(1);
-    fill_column(b, 0, 4);
+    b.fill_column(0, 4);
     c = new_event();
-    fill_column(c, N_COL - 1, 4);
+    c.fill_column(n_col - 1, 4);
     queue_event(a);
     queue_event(b);
     queue_event(c);
@@ -405,13 +415,13 @@
       hand(a.done_cycle - close_cycle <= 2 * PHASES, $sformatf(
            "closed event done %0d cycles after the close", a.done_cycle - close_cycle));
     settle();
-    hand(b.mreset && c.mreset && b.written_hits(N_COL) == 0, "stimulus: later events flagged");
+    hand(b.mreset && c.mreset && b.written_hits(n_col) == 0, "stimulus: later events flagged");
 
     // a reset with no event in the builder, one queued behind it
     offer_delay_min = 60;
     offer_delay_max = 60;
     d = new_event();
-    fill_column(d, 0, 50);
+    d.fill_column(0, 50);
     queue_event(d);
     crossings(2);
     hand(building == null, "stimulus: builder idle when the reset comes");
@@ -423,7 +433,7 @@
     // and the next event carries neither hits lost nor the flag
     grant_pct = 100;
     d = new_event();
-    fill_column(d, 0, 5);
+    d.fill_column(0, 5);
     run_one(d);
     settle();
   endtask
@@ -435,7 +445,7 @@
     grant_pct = 50;
     for (int round = 0; round < 3; round++) begin
       a = new_event();
-      for (int col = 0; col < N_COL; col++) fill_column(a, col, 20);
+      for (int col = 0; col < n_col; col++) a.fill_column(col, 20);
       queue_event(a);
       if (round == 1) ready_pct = 0;
       for (int k = 0; k < 3000 && !(building == a && (a.hits_read > 5 || k > 300)); k++) cyc();
@@ -443,7 +453,7 @@
       periph_reset(2 + round);
       ready_pct = 100;
       a = new_event(2);
-      fill_column(a, 0, 6);
+      a.fill_column(0, 6);
       queue_event(a, now + 2 + round);
       settle();
       hand(a.hdr_pos == 0, $sformatf("header after the reset at bit %0d", a.hdr_pos));
@@ -454,12 +464,12 @@
     // a reset while a partial block waits for its hold
     set_hold = 40;
     a = new_event();
-    fill_column(a, 0, 2);
+    a.fill_column(0, 2);
     run_one(a);
     crossings(3);
     periph_reset(2);
     a = new_event();
-    fill_column(a, 1 % N_COL, 2);
+    a.fill_column(1 % n_col, 2);
     queue_event(a, now + 2);
     settle();
     hand(a.hdr_pos == 0, "header after a reset starts a block");
@@ -503,9 +513,9 @@
         if (drain_q.size() < 8 && $urandom_range(0, 99) < arrive_pct) begin
           evb_event ev = new_event($urandom_range(0, 3));
           bit big = $urandom_range(0, 99) < big_pct;
-          for (int c = 0; c < N_COL; c++) begin
-            if (big && $urandom_range(0, 1) == 0) fill_column(ev, c, $urandom_range(10, 150));
-            else if ($urandom_range(0, 99) < col_pct) fill_column(ev, c, $urandom_range(1, 6));
+          for (int c = 0; c < n_col; c++) begin
+            if (big && $urandom_range(0, 1) == 0) ev.fill_column(c, $urandom_range(10, 150));
+            else if ($urandom_range(0, 99) < col_pct) ev.fill_column(c, $urandom_range(1, 6));
           end
           queue_event(ev);
           made++;
