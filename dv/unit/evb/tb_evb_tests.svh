@@ -484,6 +484,7 @@
     int col_pct;
     int arrive_pct;
     int mreset_per;
+    int periph_per;
     int phase_len;
     made = 0;
     ready_pct = $urandom_range(10, 100);
@@ -497,10 +498,11 @@
     col_pct = $urandom_range(5, 40);
     arrive_pct = $urandom_range(2, 40);
     mreset_per = $test$plusargs("mreset") ? $urandom_range(300, 1500) : 0;
+    periph_per = $test$plusargs("periph") ? $urandom_range(500, 2000) : 0;
     $display(
-        "random: ready %0d%%, stalls %0d/1000 up to %0d, head gaps %0d%%, grants %0d%%, offer delay 0..%0d, big %0d%%, columns %0d%%, arrivals %0d%%, matrix resets 1/%0d",
+        "random: ready %0d%%, stalls %0d/1000 up to %0d, head gaps %0d%%, grants %0d%%, offer delay 0..%0d, big %0d%%, columns %0d%%, arrivals %0d%%, matrix resets 1/%0d, periphery resets 1/%0d",
         ready_pct, stall_permille, stall_max, gap_pct, grant_pct, offer_delay_max, big_pct,
-        col_pct, arrive_pct, mreset_per);
+        col_pct, arrive_pct, mreset_per, periph_per);
 
     while (made < events) begin
       // settings change only while the builder is idle
@@ -522,6 +524,7 @@
           k++;
         end
         if (mreset_per > 0 && $urandom_range(0, mreset_per) == 0) matrix_reset($urandom_range(2, 3));
+        else if (periph_per > 0 && $urandom_range(0, periph_per) == 0) periph_reset($urandom_range(2, 3));
         else crossings(1);
       end
     end
