@@ -334,6 +334,12 @@ module tb_evb #(
 
   // everything in flight is lost without a trailer
   function automatic void apply_periph_reset(int len);
+    // Pulses whose trailer the reset drops are not counted against the stream.
+    hand(n_trunc_pulses >= n_trunc_trailers && n_merr_pulses <= n_wrong_markers, $sformatf(
+         "before the reset: trunc high in %0d cycles for %0d truncated trailers, marker_err in %0d for %0d wrong markers",
+         n_trunc_pulses, n_trunc_trailers, n_merr_pulses, n_wrong_markers));
+    n_trunc_pulses = n_trunc_trailers;
+    n_merr_pulses = n_wrong_markers;
     rst_per_until = now + len;
     flush_fifos();
     drain_q.delete();
@@ -488,6 +494,7 @@ module tb_evb #(
   bit go;
   bit mreset_req;
   int mreset_len;
+  int mreset_cycle;
   bit periph_req;
   int periph_len;
 
@@ -532,6 +539,7 @@ module tb_evb #(
       end
       matrix_crossing();
     end
+    if (cycle == mreset_cycle) apply_matrix_reset(mreset_len);
     in_rst = now < rst_per_until;
     rst_per = in_rst;
     s_ev_close = close_now;
@@ -629,7 +637,10 @@ module tb_evb #(
         if (building == null || it.ev_id != building.id)
           fail($sformatf("column %0d marker of event %0d taken while building event %0d", c,
                          it.ev_id, building == null ? -1 : building.id));
-        else if (it.word[31:26] != building.tag) n_wrong_markers++;
+        else begin
+          building.markers_read++;
+          if (it.word[31:26] != building.tag) n_wrong_markers++;
+        end
       end
     end
 
@@ -787,6 +798,7 @@ module tb_evb #(
     offer_delay_max = 0;
     drain_gap_max = 0;
     mreset_req = 1'b0;
+    mreset_cycle = -1;
     periph_req = 1'b0;
     n_trunc_pulses = 0;
     n_merr_pulses = 0;
@@ -830,6 +842,7 @@ module tb_evb #(
       "marker_error":   test_marker_error();
       "identifiers":    test_identifiers();
       "mreset_close":   test_mreset_close();
+      "mreset_trailer": test_mreset_trailer();
       "reset_periph":   test_reset_periph();
       "random":         test_random(events);
       default:          fail({"unknown test ", test_name});

@@ -20,7 +20,6 @@
   // ---------------------------------------------------------------------------
   // Empty events with every window, one at a time and then back to back.
   task automatic test_empty_event();
-    evb_event ev;
     for (int w = 0; w < 4; w++) run_one(new_event(w));
     settle();
     for (int k = 0; k < 6; k++) queue_event(new_event(k % 4));
@@ -436,6 +435,28 @@
     d.fill_column(0, 5);
     run_one(d);
     settle();
+  endtask
+
+  // A matrix reset in each of the cycles around the end of an event, after the
+  // builder has taken its last end marker: an event whose trailer is written
+  // after the close carries the flag.
+  task automatic test_mreset_trailer();
+    for (int d = 0; d < 24; d++) begin
+      evb_event ev = new_event();
+      ev.fill_column(0, 3, 0);
+      if (d % 2 == 1) ev.fill_column(n_col - 1, 2, 0);
+      queue_event(ev);
+      for (int k = 0; k < 3000 && !(building == ev && ev.markers_read == n_col) && ev.done_cycle < 0; k++)
+        cyc();
+      mreset_len = 2;
+      mreset_cycle = cycle + 1 + d / 2;
+      cycles(d / 2 + 2);
+      settle();
+      if (ev.closed)
+        $display("matrix reset %0d cycles after the last marker: event closed, done %0d cycles later",
+                 d / 2 + 1, ev.done_cycle - close_cycle);
+      else $display("matrix reset %0d cycles after the last marker: event already done", d / 2 + 1);
+    end
   endtask
 
   // A periphery reset in the middle of an event and with a block held, then
