@@ -46,23 +46,30 @@ module lroc_trig_ftop #(
   reg        rst_per_reg = 1'b1;
   reg        rst_bx_reg = 1'b0;
   wire       edge_next;
+  wire       rst_per_in;
+  wire       rst_bx_per_in;
 
   assign edge_next = (phase_reg == PH_LAST);
+
+`ifdef LROC_FORMAL_LIVE
+  // The live proofs allow no reset after the first crossing. The inputs are
+  // tied off rather than assumed low, so that the reset logic drops out.
+  assign rst_per_in    = 1'b0;
+  assign rst_bx_per_in = 1'b0;
+`else
+  assign rst_per_in    = rst_in;
+  assign rst_bx_per_in = rst_bx_in;
+`endif
 
   always @(posedge clk_per) begin
     phase_reg <= edge_next ? 4'd0 : phase_reg + 4'd1;
     if (edge_next) begin
-      rst_per_reg <= rst_in;
-      rst_bx_reg  <= rst_bx_in;
+      rst_per_reg <= rst_per_in;
+      rst_bx_reg  <= rst_bx_per_in;
     end
   end
 
-  always @* begin
-    assume (phase_reg <= PH_LAST);
-`ifdef LROC_FORMAL_LIVE
-    assume (!rst_in && !rst_bx_in);
-`endif
-  end
+  always @* assume (phase_reg <= PH_LAST);
 
   // ---------------------------------------------------------------------------
   // Commands in phase 2, registers written by commands
@@ -71,8 +78,16 @@ module lroc_trig_ftop #(
   reg  [ 1:0] window_reg;
   reg         mode_reg;
   reg  [15:0] timeout_reg;
+  wire [15:0] timeout_cfg;
 
   assign cmd_slot = (phase_reg == PH_CMD) & ~rst_per_reg;
+
+  // timeouts off in the live proofs
+`ifdef LROC_FORMAL_LIVE
+  assign timeout_cfg = 16'd0;
+`else
+  assign timeout_cfg = timeout_reg;
+`endif
 
   always @(posedge clk_per) begin
     if (cmd_slot) begin
@@ -101,7 +116,7 @@ module lroc_trig_ftop #(
       col_done_reg <= {N_COL{1'b0}};
       col_age_reg  <= 4'd0;
     end else if (edge_next) begin
-      if (rst_bx_reg | rst_bx_in) begin
+      if (rst_bx_reg | rst_bx_per_in) begin
         col_wait_reg <= {N_COL{1'b0}};
         col_done_reg <= {N_COL{1'b0}};
       end else if (cw_op == `LROC_OP_DRAIN) begin
@@ -117,8 +132,6 @@ module lroc_trig_ftop #(
   end
 
 `ifdef LROC_FORMAL_LIVE
-  always @* assume (timeout_reg == 16'd0);
-
   always @* begin
     if (col_age_reg >= COL_BOUND) assume ((col_wait_reg & ~done_pick) == {N_COL{1'b0}});
   end
@@ -193,7 +206,7 @@ module lroc_trig_ftop #(
       .gap             (gap),
       .cfg_window      (window_reg),
       .cfg_request_mode(mode_reg),
-      .cfg_timeout     (timeout_reg),
+      .cfg_timeout     (timeout_cfg),
       .col_done        (col_done_reg),
       .cw_trig         (cw_trig),
       .m_ev_valid      (m_ev_valid),

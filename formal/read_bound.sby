@@ -3,7 +3,7 @@
 # =============================================================================
 [options]
 mode prove
-timeout 1500
+timeout 900
 
 [engines]
 abc pdr
@@ -17,9 +17,9 @@ prep -top lroc_trig_ftop
 techmap t:$shiftx
 setundef -zero
 
-# this proof's assertions only
-select -set keep c:*f_read_bound
-select -assert-count 1 @keep
+# this proof's assertion and the helpers proved with it
+select -set keep c:*f_read_bound c:*f_read_slot c:*f_read_window c:*f_read_queue c:*f_read_head c:*f_read_drain %u %u %u %u %u
+select -assert-count 6 @keep
 chformal -assert -remove t:$check t:$assert %u @keep %d
 
 [files]

@@ -41,7 +41,27 @@ module lroc_trig_chk #(
     input wire                               busy,
     input wire [            `LROC_TAG_W-1:0] next_tag,
     input wire [`LROC_TAGS*`LROC_SLOT_W-1:0] state_flat,
-    input wire [             `LROC_TAGS-1:0] queued_vec
+    input wire [             `LROC_TAGS-1:0] queued_vec,
+
+    // queue, drain and window state for the read bound helpers
+    input wire [              `LROC_TAG_W:0] wr_ptr,
+    input wire [              `LROC_TAG_W:0] drain_ptr,
+    input wire [              `LROC_TAG_W:0] start_ptr,
+    input wire [              `LROC_TAG_W:0] build_ptr,
+    input wire [            `LROC_TAG_W-1:0] drain_ring  [`LROC_TAGS],
+    input wire [            `LROC_TAG_W-1:0] build_ring  [`LROC_TAGS],
+    input wire                               ev_building,
+    input wire [            `LROC_TAG_W-1:0] head_tag,
+    input wire                               drain_active,
+    input wire [                  N_COL-1:0] drain_seen,
+    input wire                               win_active,
+    input wire [            `LROC_TAG_W-1:0] win_tag,
+    input wire                               win_end,
+    input wire [            `LROC_TAG_W-1:0] win_end_tag,
+    input wire                               win_next,
+    input wire [            `LROC_TAG_W-1:0] win_next_tag,
+    input wire                               win_due,
+    input wire [            `LROC_TAG_W-1:0] win_due_tag
 );
 
   localparam TAGS = `LROC_TAGS;
@@ -389,6 +409,144 @@ module lroc_trig_chk #(
   else $error("command pulse outside the command phase");
 `endif
 
+  // ---------------------------------------------------------------------------
+  // Read bound helpers
+  // ---------------------------------------------------------------------------
+  // Invariants of the slots, the request queue, the drain and the window that
+  // the read bound proof needs for induction. They hold while env_ok_reg is
+  // set, that is until the first matrix reset or late drain.
+  localparam PTR_W = TAG_W + 1;
+  localparam [PTR_W-1:0] PTR_TAGS = TAGS;
+  localparam [`LROC_PHASE_W-1:0] PH_REQ = 4'd5;
+
+  wire [     TAGS-1:0] pending_vec;
+  wire [     TAGS-1:0] tagged_vec;
+  wire [     TAGS-1:0] undrained_vec;
+  wire [    PTR_W-1:0] undrained_count;
+  wire [    PTR_W-1:0] drained_count;
+  reg  [     TAGS-1:0] slot_ok;
+  reg  [     TAGS-1:0] window_ok;
+  reg  [     TAGS-1:0] undrained_seen;
+  reg  [     TAGS-1:0] drained_seen;
+  reg                  ring_ok;
+  reg  [    PTR_W-1:0] position;
+  reg  [    TAG_W-1:0] ring_tag;
+  integer              entry;
+
+  generate
+    for (slot = 0; slot < TAGS; slot = slot + 1) begin : g_helper_view
+      assign pending_vec[slot] = (state_flat[slot*ST_W+:ST_W] == `LROC_SLOT_PENDING);
+      assign tagged_vec[slot]  = (state_flat[slot*ST_W+:ST_W] == `LROC_SLOT_TAGGED);
+    end
+  endgenerate
+
+  assign undrained_vec   = queued_vec & (pending_vec | requested_vec);
+  assign undrained_count = wr_ptr - drain_ptr;
+  assign drained_count   = drain_ptr - build_ptr;
+
+  // Slots whose trailer was handed over wait in Reading for the next phase 0.
+  reg  [     TAGS-1:0] freeing_reg;
+
+  always @(posedge clk_per) begin
+    if (rst_per) begin
+      freeing_reg <= {TAGS{1'b0}};
+    end else begin
+      freeing_reg <= (freeing_reg & {TAGS{bx_phase != PH_FIRST}}) |
+          ((s_ev_done & ev_building) ? ({{TAGS - 1{1'b0}}, 1'b1} << head_tag) : {TAGS{1'b0}});
+    end
+  end
+
+  // slot states, queued bits and open windows
+  always @* begin
+    for (entry = 0; entry < TAGS; entry = entry + 1) begin
+      slot_ok[entry] = (state_flat[entry*ST_W+:ST_W] <= `LROC_SLOT_DROPPING) &
+          (~(requested_vec[entry] | reading_vec[entry]) | queued_vec[entry]) &
+          (~(free_vec[entry] | tagged_vec[entry] | dropping_vec[entry]) | ~queued_vec[entry]);
+      window_ok[entry] = ~pending_vec[entry] |
+          (win_active & (win_tag == entry[TAG_W-1:0])) |
+          (win_end & (win_end_tag == entry[TAG_W-1:0])) |
+          (win_next & (win_next_tag == entry[TAG_W-1:0])) |
+          (win_due & (win_due_tag == entry[TAG_W-1:0]));
+    end
+  end
+
+  // Queue entries from the drain pointer on are the undrained slots, each
+  // once. Those between the builder and the drain pointer are Reading. The
+  // two copies of the ring agree on every entry in use.
+  always @* begin
+    ring_ok        = 1'b1;
+    undrained_seen = {TAGS{1'b0}};
+    drained_seen   = {TAGS{1'b0}};
+    for (entry = 0; entry < TAGS; entry = entry + 1) begin
+      position = build_ptr + entry[PTR_W-1:0];
+      if (entry[PTR_W-1:0] < (wr_ptr - build_ptr)) begin
+        ring_ok = ring_ok & (drain_ring[position[TAG_W-1:0]] == build_ring[position[TAG_W-1:0]]);
+      end
+
+      position = drain_ptr + entry[PTR_W-1:0];
+      ring_tag = drain_ring[position[TAG_W-1:0]];
+      if (entry[PTR_W-1:0] < undrained_count) begin
+        ring_ok = ring_ok & undrained_vec[ring_tag];
+        undrained_seen = undrained_seen | ({{TAGS - 1{1'b0}}, 1'b1} << ring_tag);
+      end
+
+      position = build_ptr + entry[PTR_W-1:0];
+      ring_tag = build_ring[position[TAG_W-1:0]];
+      if (entry[PTR_W-1:0] < drained_count) begin
+        ring_ok = ring_ok & reading_vec[ring_tag];
+        drained_seen = drained_seen | ({{TAGS - 1{1'b0}}, 1'b1} << ring_tag);
+      end
+    end
+  end
+
+  wire queue_ok;
+  wire builder_head_ok;
+  wire drain_state_ok;
+
+  // A read request queues its slot in phase 4 and enters the queue in phase 5.
+  assign queue_ok = ring_ok & (drain_ptr == start_ptr) &
+      ((wr_ptr - build_ptr) <= PTR_TAGS) & (drained_count <= (wr_ptr - build_ptr)) &
+      ($countones(undrained_seen) == undrained_count) &
+      ($countones(drained_seen) == drained_count) &
+      (reading_vec == (drained_seen | freeing_reg)) & ((drained_seen & freeing_reg) == {TAGS{1'b0}}) &
+      ((bx_phase == PH_REQ) | ($countones(undrained_vec) == undrained_count));
+  assign builder_head_ok = ~(ev_building | m_ev_valid) |
+      ((drained_count != {PTR_W{1'b0}}) & (head_tag == build_ring[build_ptr[TAG_W-1:0]]));
+  assign drain_state_ok = (drain_active == (drain_open_reg | (cw_written & (op == `LROC_OP_DRAIN)))) &
+      (drain_seen == done_seen_reg) & (drain_open_reg | (done_seen_reg == {N_COL{1'b0}}));
+
+`ifdef FORMAL
+  always @* begin
+    if (!rst_per && env_ok_reg) begin
+      f_read_slot : assert (&slot_ok);
+      f_read_window : assert (&window_ok);
+      f_read_queue : assert (queue_ok);
+      f_read_head : assert (builder_head_ok);
+      f_read_drain : assert (drain_state_ok);
+    end
+  end
+`else
+  a_read_slot :
+  assert property (@(posedge clk_per) disable iff (check_off | ~env_ok_reg) &slot_ok)
+  else $error("slot state and queued bit disagree");
+
+  a_read_window :
+  assert property (@(posedge clk_per) disable iff (check_off | ~env_ok_reg) &window_ok)
+  else $error("Pending slot without an open or completing window");
+
+  a_read_queue :
+  assert property (@(posedge clk_per) disable iff (check_off | ~env_ok_reg) queue_ok)
+  else $error("request queue disagrees with the queued slots");
+
+  a_read_head :
+  assert property (@(posedge clk_per) disable iff (check_off | ~env_ok_reg) builder_head_ok)
+  else $error("builder head is not the oldest drained slot");
+
+  a_read_drain :
+  assert property (@(posedge clk_per) disable iff (check_off | ~env_ok_reg) drain_state_ok)
+  else $error("drain state disagrees with the control words");
+`endif
+
 endmodule
 
 bind lroc_trig lroc_trig_chk #(
@@ -419,5 +577,23 @@ bind lroc_trig lroc_trig_chk #(
     .busy        (busy),
     .next_tag    (next_tag),
     .state_flat  (state_flat),
-    .queued_vec  (queued_vec)
+    .queued_vec  (queued_vec),
+    .wr_ptr      (u_queue.wr_ptr_reg),
+    .drain_ptr   (u_queue.drain_ptr_reg),
+    .start_ptr   (u_queue.start_ptr_reg),
+    .build_ptr   (u_queue.build_ptr_reg),
+    .drain_ring  (u_queue.u_drain_ring.mem_reg),
+    .build_ring  (u_queue.u_build_ring.mem_reg),
+    .ev_building (u_queue.building_reg),
+    .head_tag    (head_tag),
+    .drain_active(u_drain.active_reg),
+    .drain_seen  (u_drain.seen_reg),
+    .win_active  (u_window.active_reg),
+    .win_tag     (u_window.tag_reg),
+    .win_end     (u_window.end_reg),
+    .win_end_tag (u_window.end_tag_reg),
+    .win_next    (comp_next),
+    .win_next_tag(comp_next_tag),
+    .win_due     (comp_due),
+    .win_due_tag (comp_due_tag)
 );
