@@ -11,10 +11,20 @@
 `define LROC_READ_BOUND (`LROC_TAGS * (`LROC_DRAIN_BOUND + 2))
 `endif
 
+// crossings the builder may take over one offered event, and a slot Reading
+`ifndef LROC_BUILD_BOUND
+`define LROC_BUILD_BOUND 2400
+`endif
+`ifndef LROC_FREE_BOUND
+`define LROC_FREE_BOUND (`LROC_TAGS * (`LROC_BUILD_BOUND + 2))
+`endif
+
 module lroc_trig_chk #(
     parameter N_COL       = `LROC_NCOL_CHIP,
     parameter DRAIN_BOUND = `LROC_DRAIN_BOUND,
-    parameter READ_BOUND  = `LROC_READ_BOUND
+    parameter READ_BOUND  = `LROC_READ_BOUND,
+    parameter BUILD_BOUND = `LROC_BUILD_BOUND,
+    parameter FREE_BOUND  = `LROC_FREE_BOUND
 ) (
     input wire                               clk_per,
     input wire                               rst_per,
@@ -75,6 +85,10 @@ module lroc_trig_chk #(
   localparam [AGE_W-1:0] AGE_ONE = 1;
   localparam [AGE_W-1:0] AGE_MAX = READ_BOUND;
   localparam [AGE_W-1:0] DRAIN_MAX = DRAIN_BOUND;
+  localparam BUILT_W = $clog2(FREE_BOUND + 2);
+  localparam [BUILT_W-1:0] BUILT_ONE = 1;
+  localparam [BUILT_W-1:0] BUILT_MAX = FREE_BOUND;
+  localparam [BUILT_W-1:0] EVENT_MAX = BUILD_BOUND;
 
   // ---------------------------------------------------------------------------
   // Slot views
@@ -118,6 +132,9 @@ module lroc_trig_chk #(
   reg     [        AGE_W-1:0] drain_age_reg;
   reg                         env_ok_reg;
   reg     [   TAGS*AGE_W-1:0] wait_reg;
+  reg     [      BUILT_W-1:0] event_age_reg;
+  reg                         build_ok_reg;
+  reg     [ TAGS*BUILT_W-1:0] reading_age_reg;
   integer                     index;
   integer                     check;
 
@@ -161,6 +178,9 @@ module lroc_trig_chk #(
       drain_age_reg   <= {AGE_W{1'b0}};
       env_ok_reg      <= 1'b1;
       wait_reg        <= {TAGS * AGE_W{1'b0}};
+      event_age_reg   <= {BUILT_W{1'b0}};
+      build_ok_reg    <= 1'b1;
+      reading_age_reg <= {TAGS * BUILT_W{1'b0}};
     end else begin
       free_prev_reg   <= free_vec;
       queued_prev_reg <= queued_vec;
@@ -232,6 +252,23 @@ module lroc_trig_chk #(
           wait_reg[index*AGE_W+:AGE_W] <= wait_reg[index*AGE_W+:AGE_W] + AGE_ONE;
         end
       end
+
+      // crossings of the event offered or being built, and of each slot in Reading
+      if (~m_ev_valid & ~building_reg) begin
+        event_age_reg <= {BUILT_W{1'b0}};
+      end else if ((bx_phase == PH_FIRST) & (event_age_reg <= EVENT_MAX)) begin
+        event_age_reg <= event_age_reg + BUILT_ONE;
+      end
+      build_ok_reg <= build_ok_reg & (event_age_reg <= EVENT_MAX);
+      for (index = 0; index < TAGS; index = index + 1) begin
+        if (~reading_vec[index]) begin
+          reading_age_reg[index*BUILT_W+:BUILT_W] <= {BUILT_W{1'b0}};
+        end else if ((bx_phase == PH_FIRST) &
+                     (reading_age_reg[index*BUILT_W+:BUILT_W] <= BUILT_MAX)) begin
+          reading_age_reg[index*BUILT_W+:BUILT_W] <=
+              reading_age_reg[index*BUILT_W+:BUILT_W] + BUILT_ONE;
+        end
+      end
     end
   end
 
@@ -242,6 +279,7 @@ module lroc_trig_chk #(
   reg [TAGS-1:0] leave_ok;
   reg [TAGS-1:0] step_ok;
   reg [TAGS-1:0] wait_ok;
+  reg [TAGS-1:0] free_ok;
   reg [ORDER_W-1:0] age;
   reg [ST_W-1:0] from;
   reg [ST_W-1:0] to;
@@ -255,6 +293,7 @@ module lroc_trig_chk #(
       leave_ok[check] = ~free_prev_reg[check] | free_vec[check] |
           (rel_reg & (rel_tag_reg == check[TAG_W-1:0]));
       wait_ok[check] = (wait_reg[check*AGE_W+:AGE_W] <= AGE_MAX);
+      free_ok[check] = (reading_age_reg[check*BUILT_W+:BUILT_W] <= BUILT_MAX);
 
       // slot steps of the specification
       from = state_prev_reg[check*ST_W+:ST_W];
@@ -338,6 +377,7 @@ module lroc_trig_chk #(
       f_leave_free : assert (&leave_ok);
       f_slot_step : assert (&step_ok);
       f_read_bound : assert (!env_ok_reg || (&wait_ok));
+      f_free_bound : assert (!env_ok_reg || !build_ok_reg || (&free_ok));
       f_cw_hold : assert (cw_hold_ok);
       f_one_drain : assert (drain_ok);
       f_done_drain : assert (done_ok);
@@ -379,6 +419,10 @@ module lroc_trig_chk #(
   a_read_bound :
   assert property (@(posedge clk_per) disable iff (rst_per) !env_ok_reg || (&wait_ok))
   else $error("Requested slot not read within the bound");
+
+  a_free_bound :
+  assert property (@(posedge clk_per) disable iff (rst_per) !env_ok_reg || !build_ok_reg || (&free_ok))
+  else $error("Reading slot not freed within the bound");
 
   a_cw_hold :
   assert property (@(posedge clk_per) disable iff (check_off) cw_hold_ok)
@@ -510,8 +554,9 @@ module lroc_trig_chk #(
       ($countones(drained_seen) == drained_count) &
       (reading_vec == (drained_seen | freeing_reg)) & ((drained_seen & freeing_reg) == {TAGS{1'b0}}) &
       ((bx_phase == PH_REQ) | ($countones(undrained_vec) == undrained_count));
-  assign builder_head_ok = ~(ev_building | m_ev_valid) |
-      ((drained_count != {PTR_W{1'b0}}) & (head_tag == build_ring[build_ptr[TAG_W-1:0]]));
+  assign builder_head_ok = (ev_building == building_reg) & ~(ev_building & m_ev_valid) &
+      (~(ev_building | m_ev_valid) |
+       ((drained_count != {PTR_W{1'b0}}) & (head_tag == build_ring[build_ptr[TAG_W-1:0]])));
   assign drain_state_ok = (drain_active == (drain_open_reg | (cw_written & (op == `LROC_OP_DRAIN)))) &
       (drain_seen == done_seen_reg) & (drain_open_reg | (done_seen_reg == {N_COL{1'b0}}));
 
