@@ -214,15 +214,45 @@ with it.
 The read bound is proved on 2 slots and one column under the following assumptions, which the
 wrapper makes with ``LROC_FORMAL_LIVE``:
 
-* no reset after the first crossing, and ``TIMEOUT`` is 0;
+* no reset after the first crossing, and ``TIMEOUT`` is 0 (both inputs are tied off, not assumed);
 * the column raises ``done`` in the second crossing after the drain was written;
 * the builder takes an offered event by the second cycle of the offer, and ends it by the third cycle
   after taking it.
 
 The checker counts the crossings in which each slot is Requested, and asserts that no count exceeds
 ``LROC_READ_BOUND`` while every drain has closed within ``LROC_DRAIN_BOUND`` crossings and no matrix
-reset has occurred. The proof uses 2 and 8 crossings. In simulation the bounds default to 2,400
-crossings per drain and ``64 * 2,402`` crossings.
+reset has occurred (``f_read_bound``). It also counts the crossings in which each slot is Reading,
+and asserts that no count exceeds ``LROC_FREE_BOUND`` while, in addition, every offered event has
+ended within ``LROC_BUILD_BOUND`` crossings of its offer (``f_free_bound``). The bounds, in
+crossings, are listed below with the defaults that the simulations use.
+
+====================== ========== ======================
+Macro                  Proof      Simulation
+====================== ========== ======================
+``LROC_DRAIN_BOUND``   2          2,400 per drain
+``LROC_READ_BOUND``    8          ``64 * 2,402``
+``LROC_BUILD_BOUND``   1          2,400 per event
+``LROC_FREE_BOUND``    6          ``64 * 2,402``
+====================== ========== ======================
+
+The Requested count alone is not inductive, and the property-directed engine left it undecided after
+1,500 s. The five helper invariants below are proved with the two counts and close the proof. Each holds from
+the periphery reset until the first matrix reset or late drain, and the simulations check them too.
+
+=================== ===============================================================================
+Helper              Invariant
+=================== ===============================================================================
+``f_read_slot``     A Requested or Reading slot is queued, and a Free, Tagged or Dropping slot is not.
+``f_read_window``   A Pending slot's tag is in the open window or in one of its completion stages.
+``f_read_queue``    The queue entries from the drain pointer to the write pointer are the queued
+                    Pending and Requested slots, each once, and those from the builder pointer to the
+                    drain pointer are the Reading slots whose trailer has not been handed over. Both
+                    copies of the ring agree, and the started pointer equals the drain pointer.
+``f_read_head``     While an event is offered or built, the builder's head is the oldest drained
+                    entry, and the builder's state matches the checker's.
+``f_read_drain``    The drain unit's open drain and done flags match those that the checker derives
+                    from the control words.
+=================== ===============================================================================
 
 5.3 Results
 -----------
@@ -255,8 +285,10 @@ leave them reachable.
    ``f_ev_hold``)
 7  Busy from its two conditions         busy_rule      as 4                      abc pdr          Proved
    (``f_busy_rule``, ``f_busy_edge``)
-8  Requested slot read within 8         read_bound     ``lroc_trig``, 2 slots,   abc pdr          Undecided,
-   crossings (``f_read_bound``)                        1 column                                   stopped after 1,500 s
+8  Requested slot read within 8         read_bound     ``lroc_trig``, 2 slots,   abc pdr          Proved in 67 s
+   crossings, Reading slot freed                       1 column
+   within 6 (``f_read_bound``,
+   ``f_free_bound``, five helpers)
 -- Region cases reached                 region_reach   as 1                      smtbmc yices,    All 5 reached
                                                                                  cover 12
 -- Trigger-table cases reached          trig_reach     as 4                      smtbmc bitwuzla, All 5 reached
@@ -266,7 +298,12 @@ leave them reachable.
 The slot steps, Free exits and emission order depend on the request queue and the timeout list, which
 are held in arrays. Neither the property-directed engine nor induction closed on them in the five to
 fifteen minutes tried at 2 and 4 slots, so they are proved to a depth of five crossings from reset.
-The read bound was left undecided by the property-directed engine, so it fails ``make formal``. The
-concurrent forms of all eight properties passed in the top-level tests that were run with the
-trigger-table checker bound (the three two-column tests, ``top_smoke`` and ``top_reset_matrix``), and
-in the region and core-column tests.
+The read and free bounds are proved with their five helpers in one unbounded run of the
+property-directed engine, which took 67 s in the last ``make formal`` and up to 235 s while other jobs
+shared the machine. The concurrent forms of the eight properties passed in the top-level tests that
+were run with the trigger-table checker bound (the three two-column tests, ``top_smoke`` and
+``top_reset_matrix``), and in the region and core-column tests, except ``f_free_bound`` and the five
+helpers. Those were run in the trigger-table tests ``trig_random_auto_2``, ``trig_random_request_1``,
+``trig_random_mixed_1``, ``trig_request_timeout``, ``trig_matrix_reset``, ``trig_clear_drain_start`` and
+``trig_sim_request_timeout``, and in the two-column tests ``top2_readout_request_burst``,
+``top2_err_clear_request`` and ``top2_err_reset_matrix``, and passed.
