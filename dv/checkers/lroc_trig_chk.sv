@@ -54,24 +54,24 @@ module lroc_trig_chk #(
     input wire [             `LROC_TAGS-1:0] queued_vec,
 
     // queue, drain and window state for the read bound helpers
-    input wire [              `LROC_TAG_W:0] wr_ptr,
-    input wire [              `LROC_TAG_W:0] drain_ptr,
-    input wire [              `LROC_TAG_W:0] start_ptr,
-    input wire [              `LROC_TAG_W:0] build_ptr,
-    input wire [            `LROC_TAG_W-1:0] drain_ring  [`LROC_TAGS],
-    input wire [            `LROC_TAG_W-1:0] build_ring  [`LROC_TAGS],
-    input wire                               ev_building,
-    input wire [            `LROC_TAG_W-1:0] head_tag,
-    input wire                               drain_active,
-    input wire [                  N_COL-1:0] drain_seen,
-    input wire                               win_active,
-    input wire [            `LROC_TAG_W-1:0] win_tag,
-    input wire                               win_end,
-    input wire [            `LROC_TAG_W-1:0] win_end_tag,
-    input wire                               win_next,
-    input wire [            `LROC_TAG_W-1:0] win_next_tag,
-    input wire                               win_due,
-    input wire [            `LROC_TAG_W-1:0] win_due_tag
+    input wire [  `LROC_TAG_W:0] wr_ptr,
+    input wire [  `LROC_TAG_W:0] drain_ptr,
+    input wire [  `LROC_TAG_W:0] start_ptr,
+    input wire [  `LROC_TAG_W:0] build_ptr,
+    input wire [`LROC_TAG_W-1:0] drain_ring  [`LROC_TAGS],
+    input wire [`LROC_TAG_W-1:0] build_ring  [`LROC_TAGS],
+    input wire                   ev_building,
+    input wire [`LROC_TAG_W-1:0] head_tag,
+    input wire                   drain_active,
+    input wire [      N_COL-1:0] drain_seen,
+    input wire                   win_active,
+    input wire [`LROC_TAG_W-1:0] win_tag,
+    input wire                   win_end,
+    input wire [`LROC_TAG_W-1:0] win_end_tag,
+    input wire                   win_next,
+    input wire [`LROC_TAG_W-1:0] win_next_tag,
+    input wire                   win_due,
+    input wire [`LROC_TAG_W-1:0] win_due_tag
 );
 
   localparam TAGS = `LROC_TAGS;
@@ -421,7 +421,8 @@ module lroc_trig_chk #(
   else $error("Requested slot not read within the bound");
 
   a_free_bound :
-  assert property (@(posedge clk_per) disable iff (rst_per) !env_ok_reg || !build_ok_reg || (&free_ok))
+  assert property (@(posedge clk_per) disable iff (rst_per)
+      !env_ok_reg || !build_ok_reg || (&free_ok))
   else $error("Reading slot not freed within the bound");
 
   a_cw_hold :
@@ -463,19 +464,19 @@ module lroc_trig_chk #(
   localparam [PTR_W-1:0] PTR_TAGS = TAGS;
   localparam [`LROC_PHASE_W-1:0] PH_REQ = 4'd5;
 
-  wire [     TAGS-1:0] pending_vec;
-  wire [     TAGS-1:0] tagged_vec;
-  wire [     TAGS-1:0] undrained_vec;
-  wire [    PTR_W-1:0] undrained_count;
-  wire [    PTR_W-1:0] drained_count;
-  reg  [     TAGS-1:0] slot_ok;
-  reg  [     TAGS-1:0] window_ok;
-  reg  [     TAGS-1:0] undrained_seen;
-  reg  [     TAGS-1:0] drained_seen;
-  reg                  ring_ok;
-  reg  [    PTR_W-1:0] position;
-  reg  [    TAG_W-1:0] ring_tag;
-  integer              entry;
+  wire    [ TAGS-1:0] pending_vec;
+  wire    [ TAGS-1:0] tagged_vec;
+  wire    [ TAGS-1:0] undrained_vec;
+  wire    [PTR_W-1:0] undrained_count;
+  wire    [PTR_W-1:0] drained_count;
+  reg     [ TAGS-1:0] slot_ok;
+  reg     [ TAGS-1:0] window_ok;
+  reg     [ TAGS-1:0] undrained_seen;
+  reg     [ TAGS-1:0] drained_seen;
+  reg                 ring_ok;
+  reg     [PTR_W-1:0] position;
+  reg     [TAG_W-1:0] ring_tag;
+  integer             entry;
 
   generate
     for (slot = 0; slot < TAGS; slot = slot + 1) begin : g_helper_view
@@ -489,7 +490,7 @@ module lroc_trig_chk #(
   assign drained_count   = drain_ptr - build_ptr;
 
   // Slots whose trailer was handed over wait in Reading for the next phase 0.
-  reg  [     TAGS-1:0] freeing_reg;
+  reg [TAGS-1:0] freeing_reg;
 
   always @(posedge clk_per) begin
     if (rst_per) begin
@@ -552,12 +553,14 @@ module lroc_trig_chk #(
       ((wr_ptr - build_ptr) <= PTR_TAGS) & (drained_count <= (wr_ptr - build_ptr)) &
       ($countones(undrained_seen) == undrained_count) &
       ($countones(drained_seen) == drained_count) &
-      (reading_vec == (drained_seen | freeing_reg)) & ((drained_seen & freeing_reg) == {TAGS{1'b0}}) &
+      (reading_vec == (drained_seen | freeing_reg)) &
+      ((drained_seen & freeing_reg) == {TAGS{1'b0}}) &
       ((bx_phase == PH_REQ) | ($countones(undrained_vec) == undrained_count));
   assign builder_head_ok = (ev_building == building_reg) & ~(ev_building & m_ev_valid) &
       (~(ev_building | m_ev_valid) |
        ((drained_count != {PTR_W{1'b0}}) & (head_tag == build_ring[build_ptr[TAG_W-1:0]])));
-  assign drain_state_ok = (drain_active == (drain_open_reg | (cw_written & (op == `LROC_OP_DRAIN)))) &
+  assign drain_state_ok =
+      (drain_active == (drain_open_reg | (cw_written & (op == `LROC_OP_DRAIN)))) &
       (drain_seen == done_seen_reg) & (drain_open_reg | (done_seen_reg == {N_COL{1'b0}}));
 
 `ifdef FORMAL
