@@ -235,8 +235,10 @@ Macro                  Proof      Simulation
 ``LROC_FREE_BOUND``    6          ``64 * 2,402``
 ====================== ========== ======================
 
-The Requested count alone is not inductive, and the property-directed engine left it undecided after
-1,500 s. The five helper invariants below are proved with the two counts and close the proof. Each holds from
+The bounds are not vacuous. With ``LROC_READ_BOUND`` set to 5 a bounded run fails in cycle 82, so a
+slot can stay Requested for six crossings, and with ``LROC_FREE_BOUND`` set to 1 one fails in cycle
+32. The Requested count alone is not inductive, and the property-directed engine left it undecided
+after 1,500 s. The five helper invariants below are proved with the two counts and close the proof. Each holds from
 the periphery reset until the first matrix reset or late drain, and the simulations check them too.
 
 =================== ===============================================================================
@@ -285,7 +287,7 @@ leave them reachable.
    ``f_ev_hold``)
 7  Busy from its two conditions         busy_rule      as 4                      abc pdr          Proved
    (``f_busy_rule``, ``f_busy_edge``)
-8  Requested slot read within 8         read_bound     ``lroc_trig``, 2 slots,   abc pdr          Proved in 67 s
+8  Requested slot read within 8         read_bound     ``lroc_trig``, 2 slots,   abc pdr          Proved in 68 s
    crossings, Reading slot freed                       1 column
    within 6 (``f_read_bound``,
    ``f_free_bound``, five helpers)
@@ -299,7 +301,7 @@ The slot steps, Free exits and emission order depend on the request queue and th
 are held in arrays. Neither the property-directed engine nor induction closed on them in the five to
 fifteen minutes tried at 2 and 4 slots, so they are proved to a depth of five crossings from reset.
 The read and free bounds are proved with their five helpers in one unbounded run of the
-property-directed engine, which took 67 s in the last ``make formal`` and up to 235 s while other jobs
+property-directed engine, which took 68 s in the last ``make formal`` and up to 235 s while other jobs
 shared the machine. The concurrent forms of the eight properties passed in the top-level tests that
 were run with the trigger-table checker bound (the three two-column tests, ``top_smoke`` and
 ``top_reset_matrix``), and in the region and core-column tests, except ``f_free_bound`` and the five
