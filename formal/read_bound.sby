@@ -17,7 +17,7 @@ prep -top lroc_trig_ftop
 techmap t:$shiftx
 setundef -zero
 
-# this proof's assertion and the helpers proved with it
+# this proof's two bounds and the helpers proved with them
 select -set keep c:*f_read_bound c:*f_free_bound c:*f_read_slot c:*f_read_window c:*f_read_queue c:*f_read_head c:*f_read_drain %u %u %u %u %u %u
 select -assert-count 7 @keep
 chformal -assert -remove t:$check t:$assert %u @keep %d
