@@ -524,8 +524,13 @@ module lroc_trig_chk #(
     drained_seen   = {TAGS{1'b0}};
     for (entry = 0; entry < TAGS; entry = entry + 1) begin
       position = build_ptr + entry[PTR_W-1:0];
+      ring_tag = build_ring[position[TAG_W-1:0]];
       if (entry[PTR_W-1:0] < (wr_ptr - build_ptr)) begin
-        ring_ok = ring_ok & (drain_ring[position[TAG_W-1:0]] == build_ring[position[TAG_W-1:0]]);
+        ring_ok = ring_ok & (drain_ring[position[TAG_W-1:0]] == ring_tag);
+      end
+      if (entry[PTR_W-1:0] < drained_count) begin
+        ring_ok = ring_ok & reading_vec[ring_tag];
+        drained_seen = drained_seen | ({{TAGS - 1{1'b0}}, 1'b1} << ring_tag);
       end
 
       position = drain_ptr + entry[PTR_W-1:0];
@@ -533,13 +538,6 @@ module lroc_trig_chk #(
       if (entry[PTR_W-1:0] < undrained_count) begin
         ring_ok = ring_ok & undrained_vec[ring_tag];
         undrained_seen = undrained_seen | ({{TAGS - 1{1'b0}}, 1'b1} << ring_tag);
-      end
-
-      position = build_ptr + entry[PTR_W-1:0];
-      ring_tag = build_ring[position[TAG_W-1:0]];
-      if (entry[PTR_W-1:0] < drained_count) begin
-        ring_ok = ring_ok & reading_vec[ring_tag];
-        drained_seen = drained_seen | ({{TAGS - 1{1'b0}}, 1'b1} << ring_tag);
       end
     end
   end
