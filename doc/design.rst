@@ -287,7 +287,7 @@ leave them reachable.
    ``f_ev_hold``)
 7  Busy from its two conditions         busy_rule      as 4                      abc pdr          Proved
    (``f_busy_rule``, ``f_busy_edge``)
-8  Requested slot read within 8         read_bound     ``lroc_trig``, 2 slots,   abc pdr          Proved in 68 s
+8  Requested slot read within 8         read_bound     ``lroc_trig``, 2 slots,   abc pdr          Proved in 65 s
    crossings, Reading slot freed                       1 column
    within 6 (``f_read_bound``,
    ``f_free_bound``, five helpers)
@@ -301,7 +301,7 @@ The slot steps, Free exits and emission order depend on the request queue and th
 are held in arrays. Neither the property-directed engine nor induction closed on them in the five to
 fifteen minutes tried at 2 and 4 slots, so they are proved to a depth of five crossings from reset.
 The read and free bounds are proved with their five helpers in one unbounded run of the
-property-directed engine, which took 68 s in the last ``make formal`` and up to 235 s while other jobs
+property-directed engine, which took 65 s in the last ``make formal`` and up to 235 s while other jobs
 shared the machine. The concurrent forms of the eight properties passed in the top-level tests that
 were run with the trigger-table checker bound (the three two-column tests, ``top_smoke`` and
 ``top_reset_matrix``), and in the region and core-column tests, except ``f_free_bound`` and the five
