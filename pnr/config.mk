@@ -1,0 +1,49 @@
+# =============================================================================
+# config.mk : layout settings of the region and periphery blocks
+# =============================================================================
+
+# -----------------------------------------------------------------------------
+# Block
+# -----------------------------------------------------------------------------
+# DESIGN_NICKNAME selects the block: region or periphery.
+LAYOUT_DIR           := $(dir $(abspath $(lastword $(MAKEFILE_LIST))))
+
+export PLATFORM       = asap7
+export DESIGN_NICKNAME ?= region
+export SDC_FILE       = $(LAYOUT_DIR)lroc_layout.sdc
+
+# -----------------------------------------------------------------------------
+# Corners
+# -----------------------------------------------------------------------------
+export CORNER         = WC
+export CORNERS        = WC BC
+export WC_LIB_FILES   = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES   = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# -----------------------------------------------------------------------------
+# Floorplan
+# -----------------------------------------------------------------------------
+ifeq ($(DESIGN_NICKNAME),region)
+export DESIGN_NAME       = lroc_region
+export CORE_UTILIZATION  = 40
+export CORE_ASPECT_RATIO = 1
+export CORE_MARGIN       = 2
+export PLACE_DENSITY     = 0.60
+endif
+
+ifeq ($(DESIGN_NICKNAME),periphery)
+export DESIGN_NAME       = lroc_top
+export CORE_UTILIZATION  = 45
+export CORE_ASPECT_RATIO = 1
+export CORE_MARGIN       = 2
+export PLACE_DENSITY     = 0.60
+endif
+
+# -----------------------------------------------------------------------------
+# Timing repair and checks
+# -----------------------------------------------------------------------------
+# Reset ports are timed from clock tree synthesis on, once their nets are
+# buffered.
+export HOLD_SLACK_MARGIN   = 20
+export PRE_CTS_TCL         = $(LAYOUT_DIR)reset_delays.tcl
+export POST_FINAL_REPORT_TCL = $(LAYOUT_DIR)checks.tcl
