@@ -11,10 +11,13 @@ set lib_files [lrange $argv 5 end]
 # -----------------------------------------------------------------------------
 # The region's netlist goes into the column, and the column's into the chip.
 # Periphery units stay as modules so that each one's area can be reported.
+# The periphery unit is the two-column top of the layout with the core columns
+# as black boxes.
 array set unit_top {
-  region lroc_region
-  ccol   lroc_ccol
-  chip   lroc_top
+  region    lroc_region
+  ccol      lroc_ccol
+  chip      lroc_top
+  periphery lroc_top
 }
 set periphery_units {
   lroc_rst lroc_phase lroc_cmd lroc_cfg lroc_trig lroc_mon lroc_evb
@@ -71,7 +74,9 @@ foreach dir $include_dirs {
 }
 
 # The RTL only fills in what the lower unit's netlist does not define.
-if {$lower_netlist eq "-"} {
+if {$unit eq "periphery"} {
+  read_rtl {*}$read_args -parameter N_COL=2 -blackbox lroc_ccol {*}$sources
+} elseif {$lower_netlist eq "-"} {
   read_rtl {*}$read_args {*}$sources
 } else {
   foreach source $sources {
@@ -97,6 +102,12 @@ switch $unit {
   }
 }
 set_design_rules -same_polarity -no_loops
+
+# The pixel-facing outputs of the periphery unit are driven by the columns
+# alone.
+if {$unit eq "periphery"} {
+  remove_ports {trim_o inj_o}
+}
 
 # -----------------------------------------------------------------------------
 # Synthesis

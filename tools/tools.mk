@@ -59,3 +59,40 @@ synth:
 	$(call SYN_RUN,chip,syn/lroc.sdc,$(SYN_DIR)/ccol.v)
 	cat $(SYN_DIR)/chip.v $(SYN_DIR)/region.v > $(SYN_DIR)/lroc_top.v
 	python3 tools/synth_summary.py $(SYN_DIR) rtl/lroc_cfg.v $(SYN_DIR)/summary.txt
+
+# -----------------------------------------------------------------------------
+# Layout
+# -----------------------------------------------------------------------------
+# Each block is synthesized for the layout and then placed and routed by the
+# stock flow with laypnr in place of OpenROAD. The flow is given gatesyn's
+# netlist, so its own synthesis step only copies it.
+PNR_DIR      := $(BUILD)/pnr
+PNR_BLOCKS   ?= region periphery
+PNR_CORES    ?= 3
+PNR_SDC_region    := syn/lroc_region.sdc
+PNR_SDC_periphery := syn/lroc.sdc
+
+PNR_FLOW = $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/pnr/config.mk \
+           DESIGN_NICKNAME=$(1) WORK_HOME=$(CURDIR)/$(PNR_DIR)/$(1) \
+           SYNTH_NETLIST_FILES=$(CURDIR)/$(PNR_DIR)/synth/$(1).v \
+           OPENROAD_EXE=$$(command -v laypnr) NUM_CORES=$(PNR_CORES)
+
+.PHONY: pnr $(PNR_BLOCKS:%=pnr-%)
+
+pnr:
+	@status=0; \
+	for block in $(PNR_BLOCKS); do \
+	  $(MAKE) pnr-$$block || status=1; \
+	done; \
+	python3 pnr/layout_summary.py $(PNR_DIR) $(PNR_BLOCKS) || status=1; \
+	exit $$status
+
+$(PNR_BLOCKS:%=pnr-%): pnr-%:
+	@test -n "$(FLOW_HOME)" || { echo "pnr: FLOW_HOME is not set"; exit 1; }
+	@rm -rf $(PNR_DIR)/$* && mkdir -p $(PNR_DIR)/synth $(PNR_DIR)/$*
+	TMPDIR=/tmp NPROC=$(PNR_CORES) gatesyn tools/synth.tcl $* $(PNR_DIR)/synth $(LIST_chip) \
+	  $(PNR_SDC_$*) - $(SYN_LIBS) > $(PNR_DIR)/synth/$*.log 2>&1
+	@start=$$SECONDS; \
+	$(call PNR_FLOW,$*) > $(PNR_DIR)/$*/flow.log 2>&1; status=$$?; \
+	echo "$$((SECONDS - start))" > $(PNR_DIR)/$*/seconds; \
+	tail -5 $(PNR_DIR)/$*/flow.log; exit $$status
