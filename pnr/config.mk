@@ -31,12 +31,15 @@ export CORE_MARGIN       = 2
 export PLACE_DENSITY     = 0.60
 endif
 
+# The periphery netlist holds the two core columns as empty modules, whose
+# pins become block ports once the design is read.
 ifeq ($(DESIGN_NICKNAME),periphery)
 export DESIGN_NAME       = lroc_top
-export CORE_UTILIZATION  = 45
+export CORE_UTILIZATION  = 40
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN       = 2
 export PLACE_DENSITY     = 0.60
+export POST_SYNTH_TCL    = $(LAYOUT_DIR)column_ports.tcl
 endif
 
 # -----------------------------------------------------------------------------
