@@ -72,9 +72,13 @@ PNR_CORES    ?= 3
 PNR_SDC_region    := syn/lroc_region.sdc
 PNR_SDC_periphery := syn/lroc.sdc
 
+# The periphery's netlist is followed by an empty core column module.
+PNR_NETLISTS_region    := $(PNR_DIR)/synth/region.v
+PNR_NETLISTS_periphery := $(PNR_DIR)/synth/periphery.v $(PNR_DIR)/synth/lroc_ccol_empty.v
+
 PNR_FLOW = $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/pnr/config.mk \
            DESIGN_NICKNAME=$(1) WORK_HOME=$(CURDIR)/$(PNR_DIR)/$(1) \
-           SYNTH_NETLIST_FILES=$(CURDIR)/$(PNR_DIR)/synth/$(1).v \
+           SYNTH_NETLIST_FILES="$(addprefix $(CURDIR)/,$(PNR_NETLISTS_$(1)))" \
            OPENROAD_EXE=$$(command -v laypnr) NUM_CORES=$(PNR_CORES)
 
 .PHONY: pnr $(PNR_BLOCKS:%=pnr-%)
@@ -92,6 +96,8 @@ $(PNR_BLOCKS:%=pnr-%): pnr-%:
 	@rm -rf $(PNR_DIR)/$* && mkdir -p $(PNR_DIR)/synth $(PNR_DIR)/$*
 	TMPDIR=/tmp NPROC=$(PNR_CORES) gatesyn tools/synth.tcl $* $(PNR_DIR)/synth $(LIST_chip) \
 	  $(PNR_SDC_$*) - $(SYN_LIBS) > $(PNR_DIR)/synth/$*.log 2>&1
+	yosys -q -p "read_verilog -lib -Irtl rtl/lroc_ccol.v; \
+	  write_verilog -noattr -blackboxes $(PNR_DIR)/synth/lroc_ccol_empty.v" > /dev/null
 	@start=$$SECONDS; \
 	$(call PNR_FLOW,$*) > $(PNR_DIR)/$*/flow.log 2>&1; status=$$?; \
 	echo "$$((SECONDS - start))" > $(PNR_DIR)/$*/seconds; \
