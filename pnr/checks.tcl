@@ -30,9 +30,16 @@ puts $checks "nets [expr {$signal_nets - $unrouted_nets}] $signal_nets"
 set drc_file [file join $::env(REPORTS_DIR) 5_route_drc.rpt]
 if {[file exists $drc_file]} {
   set drc_report [open $drc_file r]
-  set violations [regexp -all -line {^\s*violation type:} [read $drc_report]]
+  set drc_text [read $drc_report]
   close $drc_report
-  puts $checks "drc $violations"
+  set violations [regexp -all -line {^\s*violation type:} $drc_text]
+
+  # a report with text but no violation found in it is not understood
+  if {$violations == 0 && [string trim $drc_text] ne ""} {
+    puts $checks "drc report not understood"
+  } else {
+    puts $checks "drc $violations"
+  }
 }
 
 # -----------------------------------------------------------------------------
