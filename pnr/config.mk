@@ -5,7 +5,7 @@
 # -----------------------------------------------------------------------------
 # Block
 # -----------------------------------------------------------------------------
-# DESIGN_NICKNAME selects the block: region or periphery.
+# DESIGN_NICKNAME selects the block: region, periphery or ccol.
 LAYOUT_DIR           := $(dir $(abspath $(lastword $(MAKEFILE_LIST))))
 
 export PLATFORM       = asap7
@@ -40,6 +40,16 @@ export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN       = 2
 export PLACE_DENSITY     = 0.60
 export POST_SYNTH_TCL    = $(LAYOUT_DIR)column_ports.tcl
+endif
+
+# The core column's 10,752 pixel-facing ports fill about a third of the M4 and
+# M5 tracks at the edges of this die.
+ifeq ($(DESIGN_NICKNAME),ccol)
+export DESIGN_NAME       = lroc_ccol
+export CORE_UTILIZATION  = 40
+export CORE_ASPECT_RATIO = 1
+export CORE_MARGIN       = 2
+export PLACE_DENSITY     = 0.60
 endif
 
 # -----------------------------------------------------------------------------

@@ -16,6 +16,7 @@ set syn_dir [file join [file dirname $layout_dir] syn]
 
 switch [current_design] {
   lroc_region { source [file join $syn_dir lroc_region.sdc] }
+  lroc_ccol   { source [file join $syn_dir lroc_ccol.sdc] }
   lroc_top    { source [file join $syn_dir lroc_periphery.sdc] }
   default     { error "no constraints for [current_design]" }
 }
