@@ -66,22 +66,30 @@ synth:
 # Each block is synthesized for the layout and then placed and routed by the
 # stock flow with laypnr in place of OpenROAD. The flow is given gatesyn's
 # netlist, so its own synthesis step only copies it.
-PNR_DIR      := $(BUILD)/pnr
-PNR_BLOCKS   ?= region periphery
-PNR_CORES    ?= 3
+PNR_DIR           := $(BUILD)/pnr
+PNR_ALL_BLOCKS    := region periphery ccol
+PNR_BLOCKS        ?= $(PNR_ALL_BLOCKS)
+PNR_CORES         ?= 3
 PNR_SDC_region    := syn/lroc_region.sdc
 PNR_SDC_periphery := syn/lroc.sdc
+PNR_SDC_ccol      := syn/lroc_ccol.sdc
+
+# unit, SDC, netlist of the unit below; the core column is built on the
+# region's netlist, as in the synthesis target
+PNR_SYNTH = TMPDIR=/tmp NPROC=$(PNR_CORES) gatesyn tools/synth.tcl $(1) $(PNR_DIR)/synth \
+            $(LIST_chip) $(2) $(3) $(SYN_LIBS) > $(PNR_DIR)/synth/$(1).log 2>&1
 
 # The periphery's netlist is followed by an empty core column module.
 PNR_NETLISTS_region    := $(PNR_DIR)/synth/region.v
 PNR_NETLISTS_periphery := $(PNR_DIR)/synth/periphery.v $(PNR_DIR)/synth/lroc_ccol_empty.v
+PNR_NETLISTS_ccol      := $(PNR_DIR)/synth/ccol.v
 
 PNR_FLOW = $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/pnr/config.mk \
            DESIGN_NICKNAME=$(1) WORK_HOME=$(CURDIR)/$(PNR_DIR)/$(1) \
            SYNTH_NETLIST_FILES="$(addprefix $(CURDIR)/,$(PNR_NETLISTS_$(1)))" \
            OPENROAD_EXE=$$(command -v laypnr) NUM_CORES=$(PNR_CORES)
 
-.PHONY: pnr $(PNR_BLOCKS:%=pnr-%)
+.PHONY: pnr $(PNR_ALL_BLOCKS:%=pnr-%)
 
 pnr:
 	@status=0; \
@@ -91,11 +99,11 @@ pnr:
 	python3 pnr/layout_summary.py $(PNR_DIR) $(PNR_BLOCKS) || status=1; \
 	exit $$status
 
-$(PNR_BLOCKS:%=pnr-%): pnr-%:
+$(PNR_ALL_BLOCKS:%=pnr-%): pnr-%:
 	@test -n "$(FLOW_HOME)" || { echo "pnr: FLOW_HOME is not set"; exit 1; }
 	@rm -rf $(PNR_DIR)/$* && mkdir -p $(PNR_DIR)/synth $(PNR_DIR)/$*
-	TMPDIR=/tmp NPROC=$(PNR_CORES) gatesyn tools/synth.tcl $* $(PNR_DIR)/synth $(LIST_chip) \
-	  $(PNR_SDC_$*) - $(SYN_LIBS) > $(PNR_DIR)/synth/$*.log 2>&1
+	$(if $(filter ccol,$*),$(call PNR_SYNTH,region,$(PNR_SDC_region),-))
+	$(call PNR_SYNTH,$*,$(PNR_SDC_$*),$(if $(filter ccol,$*),$(PNR_DIR)/synth/region.v,-))
 	yosys -q -p "read_verilog -lib -Irtl rtl/lroc_ccol.v; \
 	  write_verilog -noattr -blackboxes $(PNR_DIR)/synth/lroc_ccol_empty.v" > /dev/null
 	@start=$$SECONDS; \
