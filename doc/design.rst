@@ -280,25 +280,27 @@ in the region and core-column tests.
 ``make pnr`` synthesizes the blocks of the two-column layout build and places and routes each one
 with the OpenROAD flow scripts on the ASAP7 platform (RVT cells), from ``pnr/config.mk`` and
 ``pnr/lroc_layout.sdc``. It runs outside CI. A matrix of two core columns holds about 1.1 million
-cells, far past the 40,000-cell limit for a whole block, so the build is laid out unit by unit. The
-region is laid out whole. The periphery is the two-column top with both core columns cut out at
-their pins. The core column itself (about 540,000 cells) is not laid out.
+cells, far past the 40,000-cell limit for a whole block, so the build is laid out unit by unit in
+three blocks. The region and the core column (with its 384 regions) are laid out whole, and the
+periphery is the two-column top with both core columns cut out at their pins.
 
 The periphery is synthesized with the core column as a black box and read by the flow with an empty
 column module. ``pnr/column_ports.tcl`` then gives every column pin that reaches a periphery cell a
 block port (``col0_cw_i[3]``, for example), one per net, and removes the 3,072 ``disc_i`` ports,
-which reach no periphery cell. The pixel-facing pins therefore belong to the column, and the
-periphery die is sized by its cells.
+which reach no periphery cell. The pixel-facing pins therefore belong to the column. Its die is
+sized by a utilization of 40%, at which its 10,752 pixel-facing ports fill about a third of the M4
+and M5 tracks at the edges.
 
 6.2 Constraints
 ---------------
 
-The layout reuses the constraints of synthesis. The region takes ``syn/lroc_region.sdc``, and the
-periphery takes ``syn/lroc_periphery.sdc``, which reads ``syn/lroc.sdc`` and adds the column ports.
-Each column port gets the share of the period that ``syn/lroc_ccol.sdc`` leaves outside the column,
-so the two blocks together fill one period. The column outputs on the ``clk_per`` budget (``done``,
-``loss_sum``, ``stall``, ``rvalid`` and ``rdata``) are an exception, because they leave column flops
-directly. They arrive with the chip port share of 20% of the period.
+The layout reuses the constraints of synthesis. The region takes ``syn/lroc_region.sdc``, the core
+column takes ``syn/lroc_ccol.sdc``, and the periphery takes ``syn/lroc_periphery.sdc``, which reads
+``syn/lroc.sdc`` and adds the column ports. Each column port gets the share of the period that
+``syn/lroc_ccol.sdc`` leaves outside the column, so the two blocks together fill one period. The
+column outputs on the ``clk_per`` budget (``done``, ``loss_sum``, ``stall``, ``rvalid`` and
+``rdata``) are an exception, because they leave column flops directly. They arrive with the chip
+port share of 20% of the period.
 
 Reset ports get no delays before placement, because their nets are unbuffered there.
 ``pnr/reset_delays.tcl`` reads the constraints again with them just before clock tree synthesis,
@@ -313,12 +315,13 @@ and the worst setup and hold slack of each corner. ``make pnr`` prints one line 
 and fails on any negative slack, unrouted net or violation, and on a record that is missing or not
 understood. The run below used three cores.
 
-================= =========== =============== ======= ============== ===== ======== ======== ======= =======
-Block             Cells       Die (um)        Time    Routed nets    DRC   Setup WC Setup BC Hold WC Hold BC
-================= =========== =============== ======= ============== ===== ======== ======== ======= =======
-Region            1,368       25.2 x 25.2     66 s    1,613/1,613    0     1412.2   1458.5   61.7    28.3
-Periphery         87,064      181.0 x 181.0   400 s   91,999/91,999  0     -50.0    208.7    65.4    30.9
-================= =========== =============== ======= ============== ===== ======== ======== ======= =======
+=========== ======= ============= ====== =============== === ======== ======== ======= =======
+Block       Cells   Die (um)      Time   Routed nets     DRC Setup WC Setup BC Hold WC Hold BC
+=========== ======= ============= ====== =============== === ======== ======== ======= =======
+Region      1,368   25.2 x 25.2   66 s   1,613/1,613     0   1412.2   1458.5   61.7    28.3
+Periphery   87,064  181.0 x 181.0 400 s  91,999/91,999   0   -50.0    208.7    65.4    30.9
+Core column 540,425 426.1 x 426.1 1765 s 626,721/626,721 0   762.0    1197.4   46.2    18.3
+=========== ======= ============= ====== =============== === ======== ======== ======= =======
 
 Cells are counted in the synthesized netlist and slacks are in ps. The time is that of the flow
 after synthesis. The periphery misses setup at WC on one path. It starts at the voted latency
@@ -327,6 +330,6 @@ register (``u_cfg.u_latency.copy_a_reg[2]``) and ends at ``col0_latency_eff[8]``
 column expects this input at 20% of the period, so ``cfg_latency_eff`` needs a register stage in
 ``lroc_cfg``. ``make pnr`` fails until then.
 
-The platform's FF library gives the XOR2 and XNOR2 cells a timing group from A to Y that its SS
-library lacks, and the timer passes that group by at BC (a warning of every stage). Whether BC hold
-through these cells is then timed in full was not checked.
+Beside the conditional timing groups from A to Y that both libraries give the XOR2 and XNOR2
+cells, the platform's FF library has one more without a condition. The timer passes that group by
+at BC (a warning of every stage) and times these cells at BC by the conditional groups.
