@@ -307,6 +307,10 @@ Reset ports get no delays before placement, because their nets are unbuffered th
 and they are timed from then on. Both corners are timed after routing with extracted parasitics:
 WC (SS, 0.63 V, 100 C) and BC (FF, 0.77 V, 25 C). Hold is repaired with a 20 ps margin.
 
+``clk_bx`` stays a clock generated from ``clk_per``, as in synthesis. No path joins the two clock
+ports in a block, so the timer warns at every stage and times each clock tree from its own port,
+whose edges the PLL aligns with those of the other.
+
 6.3 Checks
 ----------
 
