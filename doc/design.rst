@@ -317,14 +317,14 @@ whose edges the PLL aligns with those of the other.
 ``pnr/checks.tcl`` runs at the end of the flow and records the routed nets, the router's violations
 and the worst setup and hold slack of each corner. ``make pnr`` prints one line per block and check
 and fails on any negative slack, unrouted net or violation, and on a record that is missing or not
-understood. The run below used three cores.
+understood. The run below used three cores and took 32 minutes in all, with the synthesis runs.
 
 =========== ======= ============= ====== =============== === ======== ======== ======= =======
 Block       Cells   Die (um)      Time   Routed nets     DRC Setup WC Setup BC Hold WC Hold BC
 =========== ======= ============= ====== =============== === ======== ======== ======= =======
-Region      1,368   25.2 x 25.2   66 s   1,613/1,613     0   1412.2   1458.5   61.7    28.3
-Periphery   87,064  181.0 x 181.0 400 s  91,999/91,999   0   -50.0    208.7    65.4    30.9
-Core column 540,425 426.1 x 426.1 1765 s 626,721/626,721 0   762.0    1197.4   46.2    18.3
+Region      1,368   25.2 x 25.2   63 s   1,613/1,613     0   1412.2   1458.5   61.7    28.3
+Periphery   87,064  181.0 x 181.0 289 s  91,999/91,999   0   -50.0    208.7    65.4    30.9
+Core column 540,425 426.1 x 426.1 1527 s 626,721/626,721 0   762.0    1197.4   46.2    18.3
 =========== ======= ============= ====== =============== === ======== ======== ======= =======
 
 Cells are counted in the synthesized netlist and slacks are in ps. The time is that of the flow
