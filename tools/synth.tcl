@@ -6,6 +6,12 @@
 lassign $argv unit out_dir file_list sdc_file lower_netlist
 set lib_files [lrange $argv 5 end]
 
+# inner stages for the equivalence checker, one folder per unit
+set stages_args {}
+if {[info exists env(SYN_STAGES)] && $env(SYN_STAGES) ne ""} {
+  set stages_args [list -stages $env(SYN_STAGES)/$unit]
+}
+
 # -----------------------------------------------------------------------------
 # Units
 # -----------------------------------------------------------------------------
@@ -42,9 +48,12 @@ if {[info exists env(NPROC)]} {
 # -----------------------------------------------------------------------------
 # Sources
 # -----------------------------------------------------------------------------
+# A nested list (-f) is read in place, and a parameter (-GNAME=VALUE) is
+# given to the chip top only, since the region and the column have none.
 proc read_file_list {path} {
   set include_dirs {}
   set sources {}
+  set parameters {}
   set list_file [open $path r]
   foreach line [split [read $list_file] "\n"] {
     set line [string trim [regsub {//.*$} $line ""]]
@@ -53,6 +62,13 @@ proc read_file_list {path} {
     }
     if {[regexp {^\+incdir\+(.+)$} $line -> dir]} {
       lappend include_dirs $dir
+    } elseif {[regexp {^-f\s+(\S+)$} $line -> nested]} {
+      lassign [read_file_list $nested] more_dirs more_sources more_parameters
+      lappend include_dirs {*}$more_dirs
+      lappend sources {*}$more_sources
+      lappend parameters {*}$more_parameters
+    } elseif {[regexp {^-G(\w+=\S+)$} $line -> parameter]} {
+      lappend parameters $parameter
     } elseif {[string match {[-+]*} $line]} {
       error "$path: option not handled here: $line"
     } else {
@@ -60,14 +76,19 @@ proc read_file_list {path} {
     }
   }
   close $list_file
-  return [list $include_dirs $sources]
+  return [list $include_dirs $sources $parameters]
 }
 
-lassign [read_file_list $file_list] include_dirs sources
+lassign [read_file_list $file_list] include_dirs sources parameters
 
 set read_args [list -top $top]
 foreach dir $include_dirs {
   lappend read_args -include $dir
+}
+if {$unit eq "chip"} {
+  foreach parameter $parameters {
+    lappend read_args -parameter $parameter
+  }
 }
 
 # The RTL only fills in what the lower unit's netlist does not define.
@@ -102,7 +123,7 @@ set_design_rules -same_polarity -no_loops
 # Synthesis
 # -----------------------------------------------------------------------------
 read_sdc $sdc_file
-synthesize
+synthesize {*}$stages_args
 
 # -----------------------------------------------------------------------------
 # Results

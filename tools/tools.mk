@@ -59,3 +59,119 @@ synth:
 	$(call SYN_RUN,chip,syn/lroc.sdc,$(SYN_DIR)/ccol.v)
 	cat $(SYN_DIR)/chip.v $(SYN_DIR)/region.v > $(SYN_DIR)/lroc_top.v
 	python3 tools/synth_summary.py $(SYN_DIR) rtl/lroc_cfg.v $(SYN_DIR)/summary.txt
+
+# -----------------------------------------------------------------------------
+# Netlist checks of the layout build
+# -----------------------------------------------------------------------------
+# The two-column build is synthesized as make synth does it, in three runs with
+# the region and the column built once each, and each run also writes its inner
+# stages for the equivalence checker. Every check leaves one result line in
+# $(NET_DIR)/results, and netlist-checks prints them in order.
+NET_DIR      := $(BUILD)/netlist
+NET_NETLIST  := $(NET_DIR)/lroc_top.v
+NET_SOURCES  := $(wildcard rtl/*.v rtl/*.vh rtl/lib/*.v) $(LIST_chip) $(LIST_layout) \
+                syn/lroc.sdc syn/lroc_ccol.sdc syn/lroc_region.sdc tools/synth.tcl
+NET_CELL_DIR := $(FLOW_HOME)/platforms/asap7/verilog/stdcell
+NET_CELLS    := $(wildcard $(NET_CELL_DIR)/*RVT*.v) $(NET_CELL_DIR)/empty.v
+NET_CHECKS   := netlist eqcheck netlist-test netlist-xstart netlist-upset
+
+NET_RUN = TMPDIR=/tmp SYN_STAGES=$(abspath $(NET_DIR))/stages \
+          gatesyn tools/synth.tcl $(1) $(NET_DIR) $(LIST_layout) $(2) $(3) \
+          $(SYN_LIBS) > $(NET_DIR)/$(1).log 2>&1
+
+.PHONY: netlist-checks $(NET_CHECKS)
+
+netlist-checks:
+	@rm -rf $(NET_DIR)/results
+	@status=0; \
+	for check in $(NET_CHECKS); do \
+	  $(MAKE) $$check > $(BUILD)/netlist_checks_$$check.log 2>&1 || status=1; \
+	done; \
+	for check in $(NET_CHECKS); do \
+	  cat $(NET_DIR)/results/$$check.txt 2> /dev/null || \
+	    { echo "$$check: FAIL (no result)"; status=1; }; \
+	done; \
+	exit $$status
+
+# synthesis
+netlist: $(NET_NETLIST)
+	@mkdir -p $(NET_DIR)/results
+	@result=$(NET_DIR)/results/netlist.txt; \
+	above=$$(awk '/^=== design hierarchy ===/ {getline; getline; print $$1; exit}' \
+	  $(NET_DIR)/chip.cells.txt); \
+	region=$$(awk '/cells$$/ {print $$1; exit}' $(NET_DIR)/region.cells.txt); \
+	regions=$$(($$(grep -c '^  lroc_region ' $(NET_DIR)/chip.v) * \
+	  $$(grep -c '^  lroc_ccol ' $(NET_DIR)/chip.v))); \
+	slack=$$(awk '$$1 == "worst" && $$2 == "slack" {print $$3}' $(NET_DIR)/chip.results.txt); \
+	if [[ -z $$above || -z $$region || $$regions == 0 || -z $$slack ]]; then \
+	  echo "netlist: FAIL (cell count or slack not found in the reports)" | tee $$result; \
+	  exit 1; \
+	fi; \
+	echo "netlist: PASS ($$((above + regions * region)) cells, $$above outside $$regions regions" \
+	  "of $$region, chip run worst slack $$slack ps, $$(cat $(NET_DIR)/synth_time.txt) s)" | \
+	  tee $$result
+
+$(NET_NETLIST): $(NET_SOURCES)
+	@for lib in $(SYN_LIBS); do \
+	  test -f $$lib || { echo "netlist: missing Liberty file $$lib"; exit 1; }; \
+	done
+	@rm -rf $(NET_DIR) && mkdir -p $(NET_DIR)/results
+	@start=$$SECONDS; \
+	if ! { $(call NET_RUN,region,syn/lroc_region.sdc,-) && \
+	       $(call NET_RUN,ccol,syn/lroc_ccol.sdc,$(NET_DIR)/region.v) && \
+	       $(call NET_RUN,chip,syn/lroc.sdc,$(NET_DIR)/ccol.v); }; then \
+	  echo "netlist: FAIL (synthesis, see $(NET_DIR)/*.log)" | tee $(NET_DIR)/results/netlist.txt; \
+	  exit 1; \
+	fi; \
+	echo $$((SECONDS - start)) > $(NET_DIR)/synth_time.txt
+	cat $(NET_DIR)/chip.v $(NET_DIR)/region.v > $@
+
+# Equivalence in two proofs: the region, and the chip run's netlist (periphery
+# and core column) with the regions as black boxes compared at their pins.
+NET_EQ_BUDGET ?= 1800
+
+eqcheck: $(NET_NETLIST)
+	@mkdir -p $(NET_DIR)/results
+	@start=$$SECONDS; status=0; \
+	bash tools/eqcheck_unit.sh region lroc_region $(LIST_chip) $(NET_DIR)/region.v \
+	  $(NET_DIR)/stages/region $(NET_DIR)/eq/region $(NET_EQ_BUDGET) clk_bx -- $(SYN_LIBS) \
+	  > $(NET_DIR)/eq_region.txt || status=1; \
+	bash tools/eqcheck_unit.sh chip lroc_top $(LIST_layout) $(NET_DIR)/chip.v \
+	  $(NET_DIR)/stages/chip $(NET_DIR)/eq/chip $(NET_EQ_BUDGET) "clk_per clk_bx" lroc_region \
+	  -- $(SYN_LIBS) > $(NET_DIR)/eq_chip.txt || status=1; \
+	cat $(NET_DIR)/eq_region.txt $(NET_DIR)/eq_chip.txt; \
+	result=PASS; ((status == 0)) || result=FAIL; \
+	echo "eqcheck: $$result (region and chip proofs, $$((SECONDS - start)) s)" | \
+	  tee $(NET_DIR)/results/eqcheck.txt; \
+	exit $$status
+
+# Simulator runs of the netlist with the kit's cell models, from unknown values.
+# The test mirrors top2_readout_windows of dv/tests.list. The X-start run is the
+# smoke test with every output checked from the end of reset. The upset run is
+# top2_err_scrub, with a task that names the netlist's copy flops.
+NET_SIM = poppy sim -f dv/tb/tb_netlist.f $(NET_NETLIST) $(addprefix -v ,$(NET_CELLS)) \
+          -nospecify --top lroc_tb -GN_COL=2
+NET_TEST_LIMIT ?= 7200
+
+netlist-test: $(NET_NETLIST)
+	@mkdir -p $(NET_DIR)/results
+	@bash tools/netlist_sim.sh netlist-test $(NET_DIR)/sim/test.log $(NET_TEST_LIMIT) \
+	  $(NET_DIR)/results/netlist-test.txt -- \
+	  $(NET_SIM) --seed 11 +TEST=windows +SEED=11 +seed=11
+
+netlist-xstart: $(NET_NETLIST)
+	@mkdir -p $(NET_DIR)/results
+	@bash tools/netlist_sim.sh netlist-xstart $(NET_DIR)/sim/xstart.log $(NET_TEST_LIMIT) \
+	  $(NET_DIR)/results/netlist-xstart.txt -- \
+	  $(NET_SIM) --seed 1 +TEST=smoke +SEED=1 +seed=1 +XCHECK
+
+netlist-upset: $(NET_NETLIST)
+	@mkdir -p $(NET_DIR)/results $(NET_DIR)/sim/upsets
+	@python3 dv/tb/lroc_tb_netlist_upsets.py $(NET_NETLIST) \
+	  $(NET_DIR)/sim/upsets/lroc_tb_netlist_upsets.svh || \
+	  { echo "netlist-upset: FAIL (upset task not written)" | \
+	    tee $(NET_DIR)/results/netlist-upset.txt; exit 1; }
+	@bash tools/netlist_sim.sh netlist-upset $(NET_DIR)/sim/upset.log $(NET_TEST_LIMIT) \
+	  $(NET_DIR)/results/netlist-upset.txt -- \
+	  $(NET_SIM) +incdir+$(NET_DIR)/sim/upsets +define+LROC_TB_NETLIST_UPSETS \
+	  --seed 14 +TEST=scrub +SEED=14 +seed=14
