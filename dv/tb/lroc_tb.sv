@@ -24,9 +24,15 @@ module lroc_tb;
   wire  [`LROC_LANES*`LROC_LANE_W-1:0] lane_o;
   wire                                    busy_o;
 
+  // The synthesized netlist is built for one column count and has no
+  // parameter, so LROC_TB_NETLIST leaves the override out.
+`ifdef LROC_TB_NETLIST
+  lroc_top dut (
+`else
   lroc_top #(
       .N_COL(N_COL)
   ) dut (
+`endif
       .clk_per  (clk_per),
       .clk_bx   (clk_bx),
       .rst_per_n(rst_per_n),
@@ -70,6 +76,10 @@ module lroc_tb;
   int              crossing;
   real             wall_start;
   string           test_name;
+  bit              xcheck        = 1'b0;
+  int              xcheck_cycles = 0;
+  int              xcheck_bad    = 0;
+  int              xcheck_early  = 0;
 
   // Elapsed wall time from the system uptime, where the host provides it.
   function automatic real wall_seconds();
@@ -95,6 +105,9 @@ module lroc_tb;
                env.sb.first_idle_max, env.sb.events_checked, env.sb.hits_checked,
                env.sb.reads_checked);
     end
+    if (xcheck)
+      $display("FIGURES xcheck_from=%0d xcheck_cycles=%0d xcheck_unknown=%0d xcheck_early=%0d",
+               env.first_e, xcheck_cycles, xcheck_bad, xcheck_early);
     $display("RUN test=%s n_col=%0d crossings=%0d wall_s=%0.2f crossings_per_s=%0.1f", test_name,
              N_COL, crossing + 1, wall, (wall > 0.0) ? real'(crossing + 1) / wall : 0.0);
     if (lroc_report::errors == 0) begin
@@ -224,6 +237,31 @@ module lroc_tb;
   // verilator lint_on WIDTHCONCAT
 
   // ---------------------------------------------------------------------------
+  // Unknown outputs after reset
+  // ---------------------------------------------------------------------------
+  // With +XCHECK every output bit is checked at each falling clk_per edge from
+  // the first crossing after reset, for a run that starts from unknown values.
+  // Cycles with unknown outputs before that crossing are counted as well.
+  initial xcheck = $test$plusargs("XCHECK");
+
+  always @(negedge clk_per) begin
+    if (xcheck && env != null && crossing < env.first_e) begin
+      if ($isunknown({busy_o, lane_o, trim_o, inj_o})) xcheck_early++;
+    end else if (xcheck && env != null) begin
+      xcheck_cycles++;
+      if ($isunknown({busy_o, lane_o, trim_o, inj_o})) begin
+        xcheck_bad++;
+        if (xcheck_bad <= 4)
+          lroc_report::error($sformatf(
+              "unknown outputs in crossing %0d phase %0d: %0d %0d %0d %0d bits of %s", crossing,
+              (phase + `LROC_PHASES - 1) % `LROC_PHASES, $countbits(busy_o, 1'bx, 1'bz),
+              $countbits(lane_o, 1'bx, 1'bz), $countbits(trim_o, 1'bx, 1'bz),
+              $countbits(inj_o, 1'bx, 1'bz), "busy_o, lane_o, trim_o, inj_o"));
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // Sub-crossing reset pulses
   // ---------------------------------------------------------------------------
   // The pulse falls 1.5 clk_per cycles into the crossing and rises 1 ns later,
@@ -264,6 +302,8 @@ module lroc_tb;
       lroc_report::error($sformatf("testbench upsets only the stamp of region %s", STAMP_PATH));
 `ifdef VERILATOR
     lroc_report::error("stamp upsets need the event-driven simulator");
+`elsif LROC_TB_NETLIST
+    lroc_report::error("stamp upsets need the RTL");
 `else
     stamp_value = dut.g_col[1].u_ccol.g_rrow[40].g_rcol[2].u_region.u_rbuf.stamp_reg + upset.delta;
     force dut.g_col[1].u_ccol.g_rrow[40].g_rcol[2].u_region.u_rbuf.stamp_reg = stamp_value;
@@ -272,6 +312,33 @@ module lroc_tb;
 `endif
   endtask
 
+`ifdef LROC_TB_NETLIST
+`ifdef LROC_TB_NETLIST_UPSETS
+`include "lroc_tb_netlist_upsets.svh"
+`else
+  task automatic netlist_flip(string unit, int copy, int index);
+    lroc_report::error("copy upsets on the netlist need the generated upset task");
+  endtask
+`endif
+
+  // every selected bit of every selected copy at once
+  task automatic netlist_flip_copies(string unit, logic [2:0] copies, logic [15:0] mask);
+    for (int copy = 0; copy < 3; copy++) begin
+      for (int index = 0; index < 16; index++) begin
+        if (copies[copy] && mask[index]) begin
+          automatic int flip_copy = copy;
+          automatic int flip_index = index;
+          fork
+            netlist_flip(unit, flip_copy, flip_index);
+          join_none
+        end
+      end
+    end
+    wait fork;
+  endtask
+
+`define LROC_TB_FLIP_COPIES(UNIT) netlist_flip_copies(`"UNIT`", copies, mask);
+`else
 `define LROC_TB_FLIP(UNIT, COPY, INDEX) \
   begin \
     copy_value[INDEX] = dut.u_cfg.UNIT.COPY ^ mask; \
@@ -294,6 +361,7 @@ module lroc_tb;
       $asserton(0, dut.u_cfg.UNIT); \
     end \
   end
+`endif
 
   task automatic upset_copies(lroc_upset upset);
     logic [15:0] mask;
