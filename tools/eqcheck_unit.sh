@@ -2,19 +2,18 @@
 # =============================================================================
 # eqcheck_unit.sh : equivalence of one synthesized unit with its RTL
 # =============================================================================
-# usage: eqcheck_unit.sh NAME TOP FILE_LIST NETLIST STAGES WORK BUDGET_S CLOCKS
-#                        [BLACKBOX] -- LIBERTY..
+# usage: eqcheck_unit.sh TOP FILE_LIST NETLIST MODULES STAGES WORK BUDGET_S CLOCKS
+#                        BOXES -- LIBERTY..
+# MODULES is "all" for the whole netlist file or "top" for the module TOP
+# alone. The modules named in BOXES are black boxes on both sides. STAGES and
+# BOXES may be "-" for none.
 set -uo pipefail
 
-name=$1 top=$2 file_list=$3 netlist=$4 stages=$5 work=$6 budget=$7 clocks=$8
-shift 8
-blackbox=
-if [[ ${1:-} != -- ]]; then
-  blackbox=$1
-  shift
-fi
+top=$1 file_list=$2 netlist=$3 modules=$4 stages=$5 work=$6 budget=$7 clocks=$8 boxes=$9
+shift 9
 [[ ${1:-} == -- ]] && shift
 libs=("$@")
+name=$top
 start=$SECONDS
 
 fail() {
@@ -22,21 +21,32 @@ fail() {
   exit 1
 }
 
-for input in "$file_list" "$netlist" "$stages/hints.lec" "${libs[@]}"; do
+for input in "$file_list" "$netlist" "${libs[@]}"; do
   [[ -e $input ]] || fail "missing input $input"
 done
+[[ $stages == - || -e $stages/hints.lec ]] || fail "missing stages $stages"
 
 # The checker refuses inputs in its working folder and paths through links, so
 # the inputs are copied one folder below a real working folder.
 rm -rf "$work"
 mkdir -p "$work/in"
 work=$(realpath "$work")
-cp "$netlist" "$work/in/net.v"
-cp -r "$stages" "$work/in/st"
+if [[ $modules == all ]]; then
+  cp "$netlist" "$work/in/net.v"
+else
+  awk -v head="module $top(" 'index($0, head) == 1 {on = 1} on {print} on && /^endmodule/ {on = 0}' \
+    "$netlist" > "$work/in/net.v"
+fi
+grep -q "^module $top(" "$work/in/net.v" || fail "no module $top in $netlist"
+[[ $stages == - ]] || cp -r "$stages" "$work/in/st"
 
 # reference
 ref_args=(--top "$top" -o "$work/in/ref.v" --findings "$work/in/findings.txt")
-[[ -n $blackbox ]] && ref_args+=(--blackbox "$blackbox")
+if [[ $boxes != - ]]; then
+  for box in $boxes; do
+    ref_args+=(--blackbox "$box")
+  done
+fi
 gatesyn ref "${ref_args[@]}" -f "$file_list" > "$work/ref.log" 2>&1 ||
   fail "reference not written, see $work/ref.log"
 [[ -f $work/in/ref.v && -f $work/in/ref.v.boxes ]] || fail "reference not written"
@@ -74,7 +84,7 @@ read -r -a clock_list <<< "$clocks"
   # With two clocks the pulse and crossing guard cannot hold, so it is off and
   # crossings between the clocks are not checked.
   ((${#clock_list[@]} > 1)) && echo "control_rule: off"
-  echo "hints: ['in/st']"
+  [[ $stages == - ]] || echo "hints: ['in/st']"
   echo "budget_wall_s: $budget"
   echo "threads: ${NPROC:-1}"
   echo "report_json: report.json"
@@ -84,11 +94,12 @@ read -r -a clock_list <<< "$clocks"
 # proof
 (cd "$work" && eqcheck --config job.yaml > eqcheck.out 2>&1)
 status=$?
-verdict=$(grep -m1 -o 'Verdict: [A-Z ]*' "$work/eqcheck.out" | sed 's/^Verdict: //; s/ *$//')
-boxes=$(grep -m1 -o 'boxes, compared at their pins alone: [0-9]*' "$work/eqcheck.out" |
+verdict=$(grep -m1 -o 'Verdict: [A-Z-]*' "$work/eqcheck.out" | sed 's/^Verdict: //')
+box_count=$(grep -m1 -o 'boxes, compared at their pins alone: [0-9]*' "$work/eqcheck.out" |
   grep -o '[0-9]*$')
+cells=$(grep -Ec '^ +[A-Za-z0-9_]+_ASAP7_[A-Za-z0-9_]+ ' "$work/in/net.v")
 if ((status == 0)) && [[ $verdict == EQUIVALENT ]]; then
-  echo "eqcheck $name: PASS ($top, ${boxes:-0} boxes, $((SECONDS - start)) s)"
+  echo "eqcheck $name: PASS ($cells cells, ${box_count:-0} boxes, $((SECONDS - start)) s)"
   exit 0
 fi
 fail "exit $status, ${verdict:-no verdict}, see $work/eqcheck.out"

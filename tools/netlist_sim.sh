@@ -37,9 +37,9 @@ if [[ " $* " == *" +XCHECK "* ]]; then
   line=$(grep -m1 '^FIGURES xcheck_' "$log")
   [[ -n $line ]] || finish FAIL "no X-check figures"
   cycles=$(grep -o 'xcheck_cycles=[0-9]*' <<< "$line" | cut -d= -f2)
-  unknown=$(grep -o 'xcheck_unknown_cycles=[0-9]*' <<< "$line" | cut -d= -f2)
+  unknown=$(grep -o 'xcheck_unknown=[0-9]*' <<< "$line" | cut -d= -f2)
   from=$(grep -o 'xcheck_from=[0-9]*' <<< "$line" | cut -d= -f2)
-  before=$(grep -o 'xcheck_unknown_before=[0-9]*' <<< "$line" | cut -d= -f2)
+  before=$(grep -o 'xcheck_early=[0-9]*' <<< "$line" | cut -d= -f2)
   [[ -n $cycles && -n $unknown && -n $from && -n $before ]] ||
     finish FAIL "X-check figures not understood"
   ((cycles > 0)) || finish FAIL "no cycle checked"

@@ -126,24 +126,24 @@ $(NET_NETLIST): $(NET_SOURCES)
 	echo $$((SECONDS - start)) > $(NET_DIR)/synth_time.txt
 	cat $(NET_DIR)/chip.v $(NET_DIR)/region.v > $@
 
-# Equivalence in two proofs: the region, and the chip run's netlist (periphery
-# and core column) with the regions as black boxes compared at their pins.
+# Equivalence. make eqcheck proves the region, and then the chip run's netlist
+# (periphery and core columns) with the regions as black boxes compared at their
+# pins. make eqcheck-units proves the core column and each periphery unit alone,
+# and the top level with all of them as black boxes, which takes minutes.
 NET_EQ_BUDGET ?= 1800
 
-eqcheck: $(NET_NETLIST)
+.PHONY: eqcheck-units
+
+eqcheck eqcheck-units: $(NET_NETLIST)
 	@mkdir -p $(NET_DIR)/results
-	@start=$$SECONDS; status=0; \
-	bash tools/eqcheck_unit.sh region lroc_region $(LIST_chip) $(NET_DIR)/region.v \
-	  $(NET_DIR)/stages/region $(NET_DIR)/eq/region $(NET_EQ_BUDGET) clk_bx -- $(SYN_LIBS) \
-	  > $(NET_DIR)/eq_region.txt || status=1; \
-	bash tools/eqcheck_unit.sh chip lroc_top $(LIST_layout) $(NET_DIR)/chip.v \
-	  $(NET_DIR)/stages/chip $(NET_DIR)/eq/chip $(NET_EQ_BUDGET) "clk_per clk_bx" lroc_region \
-	  -- $(SYN_LIBS) > $(NET_DIR)/eq_chip.txt || status=1; \
-	cat $(NET_DIR)/eq_region.txt $(NET_DIR)/eq_chip.txt; \
-	result=PASS; ((status == 0)) || result=FAIL; \
-	echo "eqcheck: $$result (region and chip proofs, $$((SECONDS - start)) s)" | \
-	  tee $(NET_DIR)/results/eqcheck.txt; \
-	exit $$status
+	@start=$$SECONDS; mode=$(if $(filter eqcheck,$@),whole,units); \
+	if bash tools/eqcheck_netlist.sh $$mode $(NET_DIR) $(LIST_chip) $(LIST_layout) \
+	  $(NET_EQ_BUDGET) -- $(SYN_LIBS) | tee $(NET_DIR)/$@.txt; then result=PASS; \
+	else result=FAIL; fi; \
+	proofs=$$(grep -c ': PASS' $(NET_DIR)/$@.txt); \
+	echo "$@: $$result ($$proofs of $$(grep -c . $(NET_DIR)/$@.txt) proofs passed," \
+	  "$$((SECONDS - start)) s)" | tee $(NET_DIR)/results/$@.txt; \
+	[[ $$result == PASS ]]
 
 # Simulator runs of the netlist with the kit's cell models, from unknown values.
 # The test mirrors top2_readout_windows of dv/tests.list. The X-start run is the

@@ -1,0 +1,54 @@
+#!/usr/bin/env bash
+# =============================================================================
+# eqcheck_netlist.sh : equivalence proofs of the layout build's netlist
+# =============================================================================
+# usage: eqcheck_netlist.sh whole|units NET_DIR CHIP_LIST LAYOUT_LIST BUDGET_S
+#                           -- LIBERTY..
+set -uo pipefail
+
+mode=$1 net=$2 chip_list=$3 layout_list=$4 budget=$5
+shift 5
+[[ ${1:-} == -- ]] && shift
+libs=("$@")
+here=$(dirname "$0")
+periphery="lroc_rst lroc_phase lroc_cmd lroc_cfg lroc_trig lroc_mon lroc_evb lroc_stripe"
+periphery+=" lroc_lane lroc_eoc"
+
+# -----------------------------------------------------------------------------
+# Proofs
+# -----------------------------------------------------------------------------
+# top, file list, netlist, modules, stages, clocks, black boxes
+region=("lroc_region $chip_list $net/region.v all $net/stages/region clk_bx -")
+case $mode in
+  whole)
+    proofs=("${region[@]}"
+      "lroc_top $layout_list $net/chip.v all $net/stages/chip clk_per,clk_bx lroc_region")
+    ;;
+  units)
+    proofs=("${region[@]}"
+      "lroc_ccol $chip_list $net/chip.v top - clk_bx lroc_region")
+    for unit in $periphery; do
+      list=$chip_list
+      clocks=clk_per
+      case $unit in
+        lroc_cfg | lroc_trig | lroc_mon | lroc_evb) list=$layout_list ;;
+        lroc_rst | lroc_phase | lroc_eoc) clocks=clk_per,clk_bx ;;
+      esac
+      proofs+=("$unit $list $net/chip.v top - $clocks -")
+    done
+    proofs+=("lroc_top $layout_list $net/chip.v top - clk_per,clk_bx lroc_ccol,${periphery// /,}")
+    ;;
+  *)
+    echo "eqcheck: unknown mode $mode"
+    exit 2
+    ;;
+esac
+
+status=0
+for proof in "${proofs[@]}"; do
+  read -r top list netlist modules stages clocks boxes <<< "$proof"
+  bash "$here/eqcheck_unit.sh" "$top" "$list" "$netlist" "$modules" "$stages" \
+    "$net/eq/$mode/$top" "$budget" "${clocks//,/ }" "${boxes//,/ }" -- "${libs[@]}" ||
+    status=1
+done
+exit $status
