@@ -97,9 +97,13 @@ status=$?
 verdict=$(grep -m1 -o 'Verdict: [A-Z-]*' "$work/eqcheck.out" | sed 's/^Verdict: //')
 box_count=$(grep -m1 -o 'boxes, compared at their pins alone: [0-9]*' "$work/eqcheck.out" |
   grep -o '[0-9]*$')
-cells=$(grep -Ec '^ +[A-Za-z0-9_]+_ASAP7_[A-Za-z0-9_]+ ' "$work/in/net.v")
+# cells of one module, which a whole file would count once per module text
+size=
+if [[ $modules != all ]]; then
+  size="$(grep -Ec '^ +[A-Za-z0-9_]+_ASAP7_[A-Za-z0-9_]+ ' "$work/in/net.v") cells, "
+fi
 if ((status == 0)) && [[ $verdict == EQUIVALENT ]]; then
-  echo "eqcheck $name: PASS ($cells cells, ${box_count:-0} boxes, $((SECONDS - start)) s)"
+  echo "eqcheck $name: PASS (${size}${box_count:-0} boxes, $((SECONDS - start)) s)"
   exit 0
 fi
 fail "exit $status, ${verdict:-no verdict}, see $work/eqcheck.out"

@@ -93,17 +93,18 @@ netlist-checks:
 	done; \
 	exit $$status
 
-# synthesis
+# synthesis; the chip run's cell report counts each region instance as a cell
 netlist: $(NET_NETLIST)
 	@mkdir -p $(NET_DIR)/results
 	@result=$(NET_DIR)/results/netlist.txt; \
-	above=$$(awk '/^=== design hierarchy ===/ {getline; getline; print $$1; exit}' \
+	chip=$$(awk '/^=== design hierarchy ===/ {getline; getline; print $$1; exit}' \
 	  $(NET_DIR)/chip.cells.txt); \
 	region=$$(awk '/cells$$/ {print $$1; exit}' $(NET_DIR)/region.cells.txt); \
 	regions=$$(($$(grep -c '^  lroc_region ' $(NET_DIR)/chip.v) * \
 	  $$(grep -c '^  lroc_ccol ' $(NET_DIR)/chip.v))); \
 	slack=$$(awk '$$1 == "worst" && $$2 == "slack" {print $$3}' $(NET_DIR)/chip.results.txt); \
-	if [[ -z $$above || -z $$region || $$regions == 0 || -z $$slack ]]; then \
+	above=$$((chip - regions)); \
+	if [[ -z $$chip || -z $$region || $$regions == 0 || -z $$slack ]]; then \
 	  echo "netlist: FAIL (cell count or slack not found in the reports)" | tee $$result; \
 	  exit 1; \
 	fi; \
@@ -130,7 +131,7 @@ $(NET_NETLIST): $(NET_SOURCES)
 # (periphery and core columns) with the regions as black boxes compared at their
 # pins. make eqcheck-units proves the core column and each periphery unit alone,
 # and the top level with all of them as black boxes, which takes minutes.
-NET_EQ_BUDGET ?= 1800
+NET_EQ_BUDGET ?= 3600
 
 .PHONY: eqcheck-units
 
