@@ -270,3 +270,93 @@ The read bound was left undecided by the property-directed engine, so it fails `
 concurrent forms of all eight properties passed in the top-level tests that were run with the
 trigger-table checker bound (the three two-column tests, ``top_smoke`` and ``top_reset_matrix``), and
 in the region and core-column tests.
+
+6 Netlist checks
+================
+
+6.1 Netlist
+-----------
+
+The netlist checks run on the layout build (``rtl/lroc_layout.f``), which holds the whole periphery
+and two core columns. It is synthesized as ``make synth`` synthesizes the chip, on ASAP7 at the slow
+corner with the same libraries and constraints, in three runs: the region once, the core column once
+with the region's netlist, and the chip with the column's netlist and the region as a black box. The
+hierarchy of the region, the core column and the ten periphery units is kept, and registers keep
+their polarity so that the equivalence checker can match them. The netlist is written to
+``build/netlist/lroc_top.v`` and is not committed.
+
+6.2 Checks
+----------
+
+The checks run outside CI. ``make netlist-checks`` runs every one of them but the unit proofs and
+prints one result line for each, and a check that cannot run fails. The commands and options are
+described in ``tools/README.rst``. The checks are listed in the following table.
+
+========================= ========================================================================
+Target                    Check
+========================= ========================================================================
+``make netlist``          Synthesis of the layout build, with the cell count and the worst slack
+                          of the chip run read from the reports
+``make eqcheck``          Two equivalence proofs against the RTL: the region, and the chip run's
+                          netlist (periphery and both core columns) with the 768 regions as black
+                          boxes compared at their pins
+``make eqcheck-units``    Thirteen smaller proofs of the same netlist: the region, the core column
+                          with its regions as black boxes, each periphery unit, and the top level
+                          with the columns and the periphery units as black boxes
+``make netlist-test``     Test ``windows`` with seed 11 (``top2_readout_windows`` on the RTL):
+                          windows of two to four crossings, offsets and overlapping windows, with
+                          every event checked by the scoreboard against the reference model
+``make netlist-xstart``   Test ``smoke`` with seed 1 and ``+XCHECK``: every bit of ``busy_o``,
+                          ``lane_o``, ``trim_o`` and ``inj_o`` is checked for X or Z at each falling
+                          ``clk_per`` edge from crossing E to the end of the test
+``make netlist-upset``    Test ``scrub`` with seed 14 (``top2_err_scrub`` on the RTL): one copy of
+                          each of the 18 voted registers is upset in mid-traffic, then two copies
+                          of ``INJ_WIDTH``, and the register values and the correction count are
+                          read back and compared with the model
+========================= ========================================================================
+
+The simulator runs use the PDK's cell models without delays and start from unknown values in every
+register. The reset pins are low from the start and are released in crossing 2, so crossing E
+(interface section 3.2) is crossing 4.
+
+The testbench runs the netlist with ``LROC_TB_NETLIST`` defined (``dv/tb/tb_netlist.f``). The
+define drops the ``N_COL`` override, which the netlist does not have, and no checker is bound,
+because the units that the checkers bind into are flattened in the netlist. A stamp upset reaches
+into a region and is refused there as an error. A copy upset goes through a task that
+``dv/tb/lroc_tb_netlist_upsets.py`` writes from the netlist for each copy flop of ``lroc_cfg``. The
+three copies of a bit share one data net, so the task forces the flop cell's inner data net across
+one rising ``clk_per`` edge instead, and the copy alone takes the complement of its next value. The
+RTL run flips the copy between edges, so the upset is seen one ``clk_per`` cycle later in the
+netlist run.
+
+6.3 Results
+-----------
+
+The results of one run of ``make netlist-checks``, which took 18.5 minutes, and of one run of
+``make eqcheck-units`` are listed below. Times are wall times on a shared machine with up to three
+threads.
+
+====================== ======= =========================================================== ========
+Check                  Result  Figures                                                     Time
+====================== ======= =========================================================== ========
+Synthesis              Pass    1,172,830 cells: 122,206 outside the regions and 768         135 s
+                               regions of 1,368 cells; worst setup slack of the chip run
+                               +38.8 ps
+Equivalence            Pass    Region, 1,368 cells (3 s); chip run, 122,206 cells with      887 s
+                               768 regions as black boxes (884 s)
+Equivalence by unit    Pass    13 proofs: region; core column, 15,121 cells with 384        410 s
+                               regions as black boxes (319 s); ten periphery units of
+                               17 (``lroc_rst``) to 27,882 cells (``lroc_trig``), 26 s
+                               at most; top level, 7 cells with 16 black boxes
+Top-level test         Pass    1,025 crossings, 24 events, 57 hits                          29 s
+Start from X           Pass    Every output known in 4,095 ``clk_per`` cycles from          22 s
+                               crossing 4 (414 crossings), and unknown in the first 11
+                               cycles
+Copy upsets            Pass    516 copy flops named; 1,454 crossings, 31 events, 15 hits    36 s
+====================== ======= =========================================================== ========
+
+The proofs are of the synthesized netlist, not of a routed one, and the runs have no delays, so
+neither stands for a layout or for timing. The chip proof runs with the control rule off, because
+the design has two clocks, so glitches on clocks and resets and the crossings between the clocks
+are not checked by it. The stamp upset of the RTL tests is not run on the netlist, and only the
+three tests above are run on it. The full 32-column netlist is not simulated.
