@@ -73,7 +73,7 @@ NET_SOURCES  := $(wildcard rtl/*.v rtl/*.vh rtl/lib/*.v) $(LIST_chip) $(LIST_lay
                 syn/lroc.sdc syn/lroc_ccol.sdc syn/lroc_region.sdc tools/synth.tcl
 NET_CELL_DIR := $(FLOW_HOME)/platforms/asap7/verilog/stdcell
 NET_CELLS    := $(wildcard $(NET_CELL_DIR)/*RVT*.v) $(NET_CELL_DIR)/empty.v
-NET_CHECKS   := netlist eqcheck netlist-test netlist-xstart netlist-upset
+NET_CHECKS   := netlist netlist-equiv netlist-test netlist-xstart netlist-upset
 
 NET_RUN = TMPDIR=/tmp SYN_STAGES=$(abspath $(NET_DIR))/stages \
           gatesyn tools/synth.tcl $(1) $(NET_DIR) $(LIST_layout) $(2) $(3) \
@@ -127,17 +127,17 @@ $(NET_NETLIST): $(NET_SOURCES)
 	echo $$((SECONDS - start)) > $(NET_DIR)/synth_time.txt
 	cat $(NET_DIR)/chip.v $(NET_DIR)/region.v > $@
 
-# Equivalence. make eqcheck proves the region, and then the chip run's netlist
+# Equivalence. netlist-equiv proves the region, and then the chip run's netlist
 # (periphery and core columns) with the regions as black boxes compared at their
-# pins. make eqcheck-units proves the core column and each periphery unit alone,
+# pins. netlist-equiv-units proves the core column and each periphery unit alone,
 # and the top level with all of them as black boxes, which takes minutes.
 NET_EQ_BUDGET ?= 3600
 
-.PHONY: eqcheck-units
+.PHONY: netlist-equiv-units
 
-eqcheck eqcheck-units: $(NET_NETLIST)
+netlist-equiv netlist-equiv-units: $(NET_NETLIST)
 	@mkdir -p $(NET_DIR)/results
-	@start=$$SECONDS; mode=$(if $(filter eqcheck,$@),whole,units); \
+	@start=$$SECONDS; mode=$(if $(filter netlist-equiv,$@),whole,units); \
 	if bash tools/eqcheck_netlist.sh $$mode $(NET_DIR) $(LIST_chip) $(LIST_layout) \
 	  $(NET_EQ_BUDGET) -- $(SYN_LIBS) | tee $(NET_DIR)/$@.txt; then result=PASS; \
 	else result=FAIL; fi; \
