@@ -292,28 +292,28 @@ The checks run outside CI. ``make netlist-checks`` runs every one of them but th
 prints one result line for each, and a check that cannot run fails. The commands and options are
 described in ``tools/README.rst``. The checks are listed in the following table.
 
-========================= ========================================================================
-Target                    Check
-========================= ========================================================================
-``make netlist``          Synthesis of the layout build, with the cell count and the worst slack
-                          of the chip run read from the reports
-``make eqcheck``          Two equivalence proofs against the RTL: the region, and the chip run's
-                          netlist (periphery and both core columns) with the 768 regions as black
-                          boxes compared at their pins
-``make eqcheck-units``    Thirteen smaller proofs of the same netlist: the region, the core column
-                          with its regions as black boxes, each periphery unit, and the top level
-                          with the columns and the periphery units as black boxes
-``make netlist-test``     Test ``windows`` with seed 11 (``top2_readout_windows`` on the RTL):
-                          windows of two to four crossings, offsets and overlapping windows, with
-                          every event checked by the scoreboard against the reference model
-``make netlist-xstart``   Test ``smoke`` with seed 1 and ``+XCHECK``: every bit of ``busy_o``,
-                          ``lane_o``, ``trim_o`` and ``inj_o`` is checked for X or Z at each falling
-                          ``clk_per`` edge from crossing E to the end of the test
-``make netlist-upset``    Test ``scrub`` with seed 14 (``top2_err_scrub`` on the RTL): one copy of
-                          each of the 18 voted registers is upset in mid-traffic, then two copies
-                          of ``INJ_WIDTH``, and the register values and the correction count are
-                          read back and compared with the model
-========================= ========================================================================
+============================= ========================================================================
+Target                        Check
+============================= ========================================================================
+``make netlist``              Synthesis of the layout build, with the cell count and the worst slack
+                              of the chip run read from the reports
+``make netlist-equiv``        Two equivalence proofs against the RTL: the region, and the chip run's
+                              netlist (periphery and both core columns) with the 768 regions as black
+                              boxes compared at their pins
+``make netlist-equiv-units``  Thirteen smaller proofs of the same netlist: the region, the core column
+                              with its regions as black boxes, each periphery unit, and the top level
+                              with the columns and the periphery units as black boxes
+``make netlist-test``         Test ``windows`` with seed 11 (``top2_readout_windows`` on the RTL):
+                              windows of two to four crossings, offsets and overlapping windows, with
+                              every event checked by the scoreboard against the reference model
+``make netlist-xstart``       Test ``smoke`` with seed 1 and ``+XCHECK``: every bit of ``busy_o``,
+                              ``lane_o``, ``trim_o`` and ``inj_o`` is checked for X or Z at each falling
+                              ``clk_per`` edge from crossing E to the end of the test
+``make netlist-upset``        Test ``scrub`` with seed 14 (``top2_err_scrub`` on the RTL): one copy of
+                              each of the 18 voted registers is upset in mid-traffic, then two copies
+                              of ``INJ_WIDTH``, and the register values and the correction count are
+                              read back and compared with the model
+============================= ========================================================================
 
 The simulator runs use the PDK's cell models without delays and start from unknown values in every
 register. The reset pins are low from the start and are released in crossing 2, so crossing E
@@ -333,8 +333,8 @@ netlist run.
 -----------
 
 The results of one run of ``make netlist-checks``, which took 18.5 minutes, and of one run of
-``make eqcheck-units`` are listed below. Times are wall times on a shared machine with up to three
-threads.
+``make netlist-equiv-units`` are listed below. Times are wall times on a shared machine with up to
+three threads.
 
 ====================== ======= =========================================================== ========
 Check                  Result  Figures                                                     Time
