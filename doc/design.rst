@@ -332,27 +332,27 @@ netlist run.
 6.3 Results
 -----------
 
-The results of one run of ``make netlist-checks``, which took 18.5 minutes, and of one run of
-``make netlist-equiv-units`` are listed below. Times are wall times on a shared machine with up to
-three threads.
+The results of one run of ``make netlist-checks`` from an empty build folder, which took 13
+minutes, and of one run of ``make netlist-equiv-units`` are listed below. Times are wall times on a
+shared machine with up to three threads, and an earlier run under a heavier load took 18.5 minutes.
 
 ====================== ======= =========================================================== ========
 Check                  Result  Figures                                                     Time
 ====================== ======= =========================================================== ========
-Synthesis              Pass    1,172,830 cells: 122,206 outside the regions and 768         135 s
+Synthesis              Pass    1,172,830 cells: 122,206 outside the regions and 768         96 s
                                regions of 1,368 cells; worst setup slack of the chip run
                                +38.8 ps
-Equivalence            Pass    Region, 1,368 cells (3 s); chip run, 122,206 cells with      887 s
-                               768 regions as black boxes (884 s)
-Equivalence by unit    Pass    13 proofs: region; core column, 15,121 cells with 384        410 s
-                               regions as black boxes (319 s); ten periphery units of
-                               17 (``lroc_rst``) to 27,882 cells (``lroc_trig``), 26 s
+Equivalence            Pass    Region, 1,368 cells; chip run, 122,206 cells with 768        622 s
+                               regions as black boxes
+Equivalence by unit    Pass    13 proofs: region; core column, 15,121 cells with 384        374 s
+                               regions as black boxes (320 s); ten periphery units of
+                               17 (``lroc_rst``) to 27,882 cells (``lroc_trig``), 15 s
                                at most; top level, 7 cells with 16 black boxes
-Top-level test         Pass    1,025 crossings, 24 events, 57 hits                          29 s
-Start from X           Pass    Every output known in 4,095 ``clk_per`` cycles from          22 s
+Top-level test         Pass    1,025 crossings, 24 events, 57 hits                          17 s
+Start from X           Pass    Every output known in 4,095 ``clk_per`` cycles from          13 s
                                crossing 4 (414 crossings), and unknown in the first 11
                                cycles
-Copy upsets            Pass    516 copy flops named; 1,454 crossings, 31 events, 15 hits    36 s
+Copy upsets            Pass    516 copy flops named; 1,454 crossings, 31 events, 15 hits    24 s
 ====================== ======= =========================================================== ========
 
 The proofs are of the synthesized netlist, not of a routed one, and the runs have no delays, so
