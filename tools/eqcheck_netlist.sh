@@ -18,7 +18,7 @@ periphery+=" lroc_lane lroc_eoc"
 # Proofs
 # -----------------------------------------------------------------------------
 # top, file list, netlist, modules, stages, clocks, black boxes
-region=("lroc_region $chip_list $net/region.v all $net/stages/region clk_bx -")
+region=("lroc_region $chip_list $net/region.v top $net/stages/region clk_bx -")
 case $mode in
   whole)
     proofs=("${region[@]}"
