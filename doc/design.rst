@@ -355,6 +355,10 @@ Start from X           Pass    Every output known in 4,095 ``clk_per`` cycles fr
 Copy upsets            Pass    516 copy flops named; 1,454 crossings, 31 events, 15 hits    24 s
 ====================== ======= =========================================================== ========
 
+To show that the checks can fail, one ``NAND2x1`` cell of a copy of the region's netlist was made
+an ``AND2x2``. The region proof reported the copy not equivalent, and the top-level test failed on
+it with a lane that lost block lock in crossing 83.
+
 The proofs are of the synthesized netlist, not of a routed one, and the runs have no delays, so
 neither stands for a layout or for timing. The chip proof runs with the control rule off, because
 the design has two clocks, so glitches on clocks and resets and the crossings between the clocks
