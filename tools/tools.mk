@@ -108,6 +108,10 @@ netlist: $(NET_NETLIST)
 	  echo "netlist: FAIL (cell count or slack not found in the reports)" | tee $$result; \
 	  exit 1; \
 	fi; \
+	if awk -v slack=$$slack 'BEGIN {exit !(slack < 0)}'; then \
+	  echo "netlist: FAIL (chip run worst slack $$slack ps)" | tee $$result; \
+	  exit 1; \
+	fi; \
 	echo "netlist: PASS ($$((above + regions * region)) cells, $$above outside $$regions regions" \
 	  "of $$region, chip run worst slack $$slack ps, $$(cat $(NET_DIR)/synth_time.txt) s)" | \
 	  tee $$result
