@@ -296,7 +296,7 @@ described in ``tools/README.rst``. The checks are listed in the following table.
 Target                        Check
 ============================= ========================================================================
 ``make netlist``              Synthesis of the layout build, with the cell count and the worst slack
-                              of the chip run read from the reports
+                              of the chip run read from the reports, and no negative slack
 ``make netlist-equiv``        Two equivalence proofs against the RTL: the region, and the chip run's
                               netlist (periphery and both core columns) with the 768 regions as black
                               boxes compared at their pins
