@@ -2,11 +2,11 @@
 # leave_free.sby : slot leaves Free only by a trigger
 # =============================================================================
 [options]
-mode bmc
-depth 50
+mode prove
+depth 3
 
 [engines]
-smtbmc bitwuzla
+smtbmc yices
 
 [script]
 read_slang -D FORMAL -D LROC_TAG_W=2 -D LROC_TAGS=4 -D LROC_BUSY_SLOTS=3 -I rtl rtl/lib/lroc_fifo.v rtl/lib/lroc_ram.v rtl/lroc_trig.v rtl/lroc_trig_drain.v rtl/lroc_trig_queue.v rtl/lroc_trig_window.v rtl/lroc_trig_timeout.v dv/checkers/lroc_trig_chk.sv formal/lroc_trig_ftop.sv --top lroc_trig_ftop
@@ -17,9 +17,9 @@ prep -top lroc_trig_ftop
 techmap t:$shiftx
 setundef -zero
 
-# this proof's assertions only
-select -set keep c:*f_leave_free
-select -assert-count 1 @keep
+# this proof's assertions and the slot-proof invariants
+select -set keep c:*f_leave_free c:*f_slot_inv_* %u
+select -assert-count 8 @keep
 chformal -assert -remove t:$check t:$assert %u @keep %d
 
 [files]

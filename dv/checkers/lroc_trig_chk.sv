@@ -47,11 +47,9 @@ module lroc_trig_chk #(
   localparam TAGS = `LROC_TAGS;
   localparam TAG_W = `LROC_TAG_W;
   localparam ST_W = `LROC_SLOT_W;
-  localparam ORDER_W = 8;
   localparam AGE_W = $clog2(READ_BOUND + 2);
   localparam [`LROC_PHASE_W-1:0] PH_FIRST = 4'd0;
   localparam [TAG_W-1:0] TAG_ONE = 1;
-  localparam [ORDER_W-1:0] ORDER_ONE = 1;
   localparam [AGE_W-1:0] AGE_ONE = 1;
   localparam [AGE_W-1:0] AGE_MAX = READ_BOUND;
   localparam [AGE_W-1:0] DRAIN_MAX = DRAIN_BOUND;
@@ -80,8 +78,7 @@ module lroc_trig_chk #(
   reg     [         TAGS-1:0] free_prev_reg;
   reg     [         TAGS-1:0] queued_prev_reg;
   reg     [         TAGS-1:0] emitted_reg;
-  reg     [ ORDER_W*TAGS-1:0] order_reg;
-  reg     [      ORDER_W-1:0] order_cnt_reg;
+  reg     [    TAGS*TAGS-1:0] older_reg;
   reg                         rel_reg;
   reg     [        TAG_W-1:0] rel_tag_reg;
   reg                         hold_reg;
@@ -100,6 +97,7 @@ module lroc_trig_chk #(
   reg     [   TAGS*AGE_W-1:0] wait_reg;
   integer                     index;
   integer                     check;
+  integer                     peer;
 
   wire                        handshake;
   wire    [        TAG_W-1:0] ev_tag;
@@ -124,8 +122,7 @@ module lroc_trig_chk #(
       free_prev_reg   <= {TAGS{1'b1}};
       queued_prev_reg <= {TAGS{1'b0}};
       emitted_reg     <= {TAGS{1'b0}};
-      order_reg       <= {ORDER_W * TAGS{1'b0}};
-      order_cnt_reg   <= {ORDER_W{1'b0}};
+      older_reg       <= {TAGS * TAGS{1'b0}};
       rel_reg         <= 1'b0;
       rel_tag_reg     <= {TAG_W{1'b0}};
       hold_reg        <= 1'b0;
@@ -150,14 +147,14 @@ module lroc_trig_chk #(
       cw_prev_reg     <= cw_trig;
       phase_prev_reg  <= bx_phase;
 
-      // request order, one number per queued slot
+      // request order, bit a * TAGS + b set when a was queued before b
       for (index = 0; index < TAGS; index = index + 1) begin
         if (order_set[index]) begin
-          order_reg[index*ORDER_W+:ORDER_W] <= order_cnt_reg;
+          for (peer = 0; peer < TAGS; peer = peer + 1) begin
+            older_reg[index*TAGS+peer] <= 1'b0;
+            older_reg[peer*TAGS+index] <= queued_vec[peer] & ~order_set[peer];
+          end
         end
-      end
-      if (order_set != {TAGS{1'b0}}) begin
-        order_cnt_reg <= order_cnt_reg + ORDER_ONE;
       end
       emitted_reg <= (emitted_reg & queued_vec) | (handshake ? ({{TAGS - 1{1'b0}}, 1'b1} << ev_tag) : {TAGS{1'b0}});
 
@@ -222,16 +219,13 @@ module lroc_trig_chk #(
   reg [TAGS-1:0] leave_ok;
   reg [TAGS-1:0] step_ok;
   reg [TAGS-1:0] wait_ok;
-  reg [ORDER_W-1:0] age;
   reg [ST_W-1:0] from;
   reg [ST_W-1:0] to;
 
   always @* begin
     for (check = 0; check < TAGS; check = check + 1) begin
-      age = order_reg[ev_tag*ORDER_W+:ORDER_W] - order_reg[check*ORDER_W+:ORDER_W];
       order_ok[check] = ~handshake | (check[TAG_W-1:0] == ev_tag) | ~queued_vec[check] | order_set[check] |
-          emitted_reg[check] |
-          (age == {ORDER_W{1'b0}}) | age[ORDER_W-1];
+          emitted_reg[check] | ~older_reg[check*TAGS+int'(ev_tag)];
       leave_ok[check] = ~free_prev_reg[check] | free_vec[check] |
           (rel_reg & (rel_tag_reg == check[TAG_W-1:0]));
       wait_ok[check] = (wait_reg[check*AGE_W+:AGE_W] <= AGE_MAX);
@@ -285,6 +279,324 @@ module lroc_trig_chk #(
   assign cmd_ok = ~cmd_pulse | (bx_phase == `LROC_PHASE_CMD);
 
   // ---------------------------------------------------------------------------
+  // Slot proof invariants
+  // ---------------------------------------------------------------------------
+  // These relate the request queue, the timeout list and the drop stages to
+  // the slot states, so that induction closes. They read the table's own
+  // registers and arrays through upward references.
+  localparam PTR_W = TAG_W + 1;
+  localparam [PTR_W-1:0] PTR_MAX = TAGS;
+  localparam [`LROC_PHASE_W-1:0] PH_LOOK = 4'd3;
+  localparam [`LROC_PHASE_W-1:0] PH_SLOT = 4'd4;
+  localparam [`LROC_PHASE_W-1:0] PH_REQ = 4'd5;
+  localparam [`LROC_PHASE_W-1:0] PH_PUSH = 4'd6;
+  localparam [`LROC_PHASE_W-1:0] PH_CW = `LROC_PHASE_CW;
+  localparam [`LROC_PHASE_W-1:0] PH_LAST = `LROC_PHASE_LAST;
+
+  wire [      TAGS-1:0] free_pend_vec;
+  wire [      TAGS-1:0] tagged_vec;
+  wire [      TAGS-1:0] pending_vec;
+  wire [TAGS*TAG_W-1:0] build_ring;
+  wire [TAGS*TAG_W-1:0] drain_ring;
+  wire [TAGS*TAG_W-1:0] next_link;
+  wire [TAGS*TAG_W-1:0] prev_link;
+  wire [TAGS*TAG_W-1:0] dropq_ring;
+
+  generate
+    for (slot = 0; slot < TAGS; slot = slot + 1) begin : g_inv_view
+      assign free_pend_vec[slot]           = lroc_trig.g_slot[slot].free_pend_reg;
+      assign tagged_vec[slot]              = (state_flat[slot*ST_W+:ST_W] == `LROC_SLOT_TAGGED);
+      assign pending_vec[slot]             = (state_flat[slot*ST_W+:ST_W] == `LROC_SLOT_PENDING);
+      assign build_ring[slot*TAG_W+:TAG_W] = lroc_trig.u_queue.u_build_ring.mem_reg[slot];
+      assign drain_ring[slot*TAG_W+:TAG_W] = lroc_trig.u_queue.u_drain_ring.mem_reg[slot];
+      assign next_link[slot*TAG_W+:TAG_W]  = lroc_trig.u_timeout.u_next.mem_reg[slot];
+      assign prev_link[slot*TAG_W+:TAG_W]  = lroc_trig.u_timeout.u_prev.mem_reg[slot];
+      assign dropq_ring[slot*TAG_W+:TAG_W] = lroc_trig.u_dropq.u_ram.mem_reg[slot];
+    end
+  endgenerate
+
+  // commands and lookups
+  wire             cmd_trig_now;
+  wire             inj_now;
+  wire             req_now;
+  wire             clear_now;
+  wire [TAG_W-1:0] cmd_tag_now;
+  wire             look_rel;
+  wire [TAG_W-1:0] look_rel_tag;
+  wire             look_rel_free;
+  wire             look_req_ok;
+  wire             look_req_tagged;
+  wire [TAG_W-1:0] look_req_slot;
+  wire             look_to_fire;
+  wire [TAG_W-1:0] look_to_slot;
+  wire             look_clear;
+  wire             push_wait;
+  wire [TAG_W-1:0] push_tag;
+  wire             mrst_cross;
+
+  assign cmd_trig_now    = lroc_trig.cmd_trig_reg;
+  assign inj_now         = lroc_trig.inj_reg;
+  assign req_now         = lroc_trig.req_reg;
+  assign clear_now       = lroc_trig.clear_reg;
+  assign cmd_tag_now     = lroc_trig.cmd_tag_reg;
+  assign look_rel        = lroc_trig.rel_reg;
+  assign look_rel_tag    = lroc_trig.rel_tag_reg;
+  assign look_rel_free   = lroc_trig.rel_free_reg;
+  assign look_req_ok     = lroc_trig.req_ok_reg;
+  assign look_req_tagged = lroc_trig.req_tagged_reg;
+  assign look_req_slot   = lroc_trig.req_slot_reg;
+  assign look_to_fire    = lroc_trig.to_fire_reg;
+  assign look_to_slot    = lroc_trig.to_slot_reg;
+  assign look_clear      = lroc_trig.clear_cr_reg;
+  assign push_wait       = lroc_trig.push_reg;
+  assign push_tag        = lroc_trig.push_tag_reg;
+  assign mrst_cross      = lroc_trig.mrst_cross;
+
+  // request queue
+  wire [PTR_W-1:0] q_wr;
+  wire [PTR_W-1:0] q_start;
+  wire [PTR_W-1:0] q_drain;
+  wire [PTR_W-1:0] q_build;
+  wire             q_building;
+  wire             q_valid;
+  wire [      1:0] q_settle;
+  wire [TAG_W-1:0] q_head;
+  wire [TAG_W-1:0] q_cand_tag;
+  wire             q_cand_avail;
+  wire             q_cand_redrain;
+
+  assign q_wr           = lroc_trig.u_queue.wr_ptr_reg;
+  assign q_start        = lroc_trig.u_queue.start_ptr_reg;
+  assign q_drain        = lroc_trig.u_queue.drain_ptr_reg;
+  assign q_build        = lroc_trig.u_queue.build_ptr_reg;
+  assign q_building     = lroc_trig.u_queue.building_reg;
+  assign q_valid        = lroc_trig.u_queue.valid_reg;
+  assign q_settle       = lroc_trig.u_queue.settle_reg;
+  assign q_head         = lroc_trig.u_queue.head_tag_reg;
+  assign q_cand_tag     = lroc_trig.u_queue.cand_tag_reg;
+  assign q_cand_avail   = lroc_trig.u_queue.cand_avail_reg;
+  assign q_cand_redrain = lroc_trig.u_queue.cand_redrain_reg;
+
+  // timeout list
+  wire [ TAGS-1:0] t_member;
+  wire [TAG_W-1:0] t_head;
+  wire [TAG_W-1:0] t_tail;
+  wire [  TAG_W:0] t_count;
+  wire             t_due;
+
+  assign t_member = lroc_trig.u_timeout.member_reg;
+  assign t_head   = lroc_trig.u_timeout.head_reg;
+  assign t_tail   = lroc_trig.u_timeout.tail_reg;
+  assign t_count  = lroc_trig.u_timeout.count_reg;
+  assign t_due    = lroc_trig.u_timeout.due_reg;
+
+  // drop queue and drop stages
+  wire [TAG_W-1:0] d_rd;
+  wire [TAG_W-1:0] d_wr;
+  wire [  TAG_W:0] d_level;
+  wire             d_a;
+  wire [TAG_W-1:0] d_a_tag;
+  wire             d_b;
+  wire [TAG_W-1:0] d_b_tag;
+  wire             d_due;
+  wire [TAG_W-1:0] d_due_tag;
+
+  assign d_rd      = lroc_trig.u_dropq.rd_addr_reg;
+  assign d_wr      = lroc_trig.u_dropq.wr_addr_reg;
+  assign d_level   = lroc_trig.u_dropq.level_reg;
+  assign d_a       = lroc_trig.u_drain.drop_a_reg;
+  assign d_a_tag   = lroc_trig.u_drain.drop_a_tag_reg;
+  assign d_b       = lroc_trig.u_drain.drop_b_reg;
+  assign d_b_tag   = lroc_trig.u_drain.drop_b_tag_reg;
+  assign d_due     = lroc_trig.u_drain.drop_due_reg;
+  assign d_due_tag = lroc_trig.u_drain.drop_due_tag_reg;
+
+  reg                 inv_state_ok;
+  reg                 inv_rel_ok;
+  reg                 inv_list_ok;
+  reg                 inv_member_ok;
+  reg                 inv_drop_ok;
+  reg                 inv_queue_ok;
+  reg                 inv_emit_ok;
+  reg     [PTR_W-1:0] q_len;
+  reg     [PTR_W-1:0] q_started;
+  reg     [PTR_W-1:0] q_redrain;
+  reg     [ TAGS-1:0] q_seen;
+  reg     [ TAGS-1:0] q_wait;
+  reg     [TAG_W-1:0] q_index;
+  reg     [TAG_W-1:0] q_tag;
+  reg     [TAG_W-1:0] t_node;
+  reg     [ TAGS-1:0] d_seen;
+  reg     [TAG_W-1:0] d_index;
+  reg     [TAG_W-1:0] d_tag;
+  reg                 d_due_live;
+  reg     [TAG_W-1:0] link;
+  integer             slot_index;
+  integer             pos;
+
+  always @* begin
+    link    = {TAG_W{1'b0}};
+    t_node  = {TAG_W{1'b0}};
+    d_index = {TAG_W{1'b0}};
+    d_tag   = {TAG_W{1'b0}};
+    q_index = {TAG_W{1'b0}};
+    q_tag   = {TAG_W{1'b0}};
+
+    // slot states and queued bits
+    inv_state_ok = 1'b1;
+    for (slot_index = 0; slot_index < TAGS; slot_index = slot_index + 1) begin
+      case (state_flat[slot_index*ST_W+:ST_W])
+        `LROC_SLOT_FREE, `LROC_SLOT_TAGGED, `LROC_SLOT_DROPPING:
+        inv_state_ok = inv_state_ok & ~queued_vec[slot_index] & ~free_pend_vec[slot_index];
+        `LROC_SLOT_PENDING: inv_state_ok = inv_state_ok & ~free_pend_vec[slot_index];
+        `LROC_SLOT_REQUESTED:
+        inv_state_ok = inv_state_ok & queued_vec[slot_index] & ~free_pend_vec[slot_index];
+        `LROC_SLOT_READING: inv_state_ok = inv_state_ok & queued_vec[slot_index];
+        default: inv_state_ok = 1'b0;
+      endcase
+    end
+
+    // commands held for phase 3, released trigger of the crossing
+    inv_rel_ok = ((bx_phase == PH_LOOK) | (~cmd_trig_now & ~inj_now & ~req_now & ~clear_now)) &
+        ((bx_phase > `LROC_PHASE_CMD) | ~rel_reg);
+    if (bx_phase == PH_LOOK) begin
+      inv_rel_ok = inv_rel_ok & (rel_reg == (cmd_trig_now | inj_now)) &
+          (~rel_reg | (rel_tag_reg == (cmd_trig_now ? cmd_tag_now : next_tag)));
+    end
+    if (bx_phase >= PH_SLOT) begin
+      inv_rel_ok = inv_rel_ok & (rel_reg == look_rel) & (~rel_reg | (rel_tag_reg == look_rel_tag));
+    end
+    if (bx_phase == PH_SLOT) begin
+      inv_rel_ok = inv_rel_ok & (~look_rel | ~look_rel_free | free_vec[look_rel_tag]);
+    end
+
+    // timeout list, one path from head to tail through the members
+    inv_list_ok = (t_count == $countones(t_member)) &
+        ((t_count == {TAG_W + 1{1'b0}}) | (t_member[t_head] & t_member[t_tail]));
+    for (slot_index = 0; slot_index < TAGS; slot_index = slot_index + 1) begin
+      if (t_member[slot_index] & (slot_index[TAG_W-1:0] != t_tail)) begin
+        link = next_link[slot_index*TAG_W+:TAG_W];
+        inv_list_ok = inv_list_ok & t_member[link] & (link != t_head) &
+            (link != slot_index[TAG_W-1:0]) &
+            (prev_link[link*TAG_W+:TAG_W] == slot_index[TAG_W-1:0]);
+      end
+      if (t_member[slot_index] & (slot_index[TAG_W-1:0] != t_head)) begin
+        link = prev_link[slot_index*TAG_W+:TAG_W];
+        inv_list_ok = inv_list_ok & t_member[link] &
+            (next_link[link*TAG_W+:TAG_W] == slot_index[TAG_W-1:0]);
+      end
+    end
+    t_node = t_head;
+    for (pos = 1; pos < TAGS; pos = pos + 1) begin
+      if (pos < t_count) begin
+        inv_list_ok = inv_list_ok & (t_node != t_tail);
+        t_node      = next_link[t_node*TAG_W+:TAG_W];
+      end
+    end
+    inv_list_ok   = inv_list_ok & ((t_count == {TAG_W + 1{1'b0}}) | (t_node == t_tail));
+
+    // members are Tagged and unqueued, apart from a request taking effect
+    inv_member_ok = ~t_due | (t_count != {TAG_W + 1{1'b0}});
+    for (slot_index = 0; slot_index < TAGS; slot_index = slot_index + 1) begin
+      if (t_member[slot_index]) begin
+        inv_member_ok = inv_member_ok & ((tagged_vec[slot_index] & ~queued_vec[slot_index]) |
+            ((bx_phase == PH_REQ) & look_req_ok & look_req_tagged &
+             (look_req_slot == slot_index[TAG_W-1:0]) & requested_vec[slot_index]));
+      end
+    end
+    if ((bx_phase == PH_SLOT) & look_to_fire) begin
+      inv_member_ok = inv_member_ok & (look_to_slot == t_head) &
+          (t_count != {TAG_W + 1{1'b0}}) & ~look_clear &
+          ~(look_req_ok & (look_req_slot == look_to_slot));
+    end
+    if (push_wait) begin
+      inv_member_ok = inv_member_ok & ((bx_phase == PH_REQ) | (bx_phase == PH_PUSH)) &
+          tagged_vec[push_tag] & ~queued_vec[push_tag] & ~t_member[push_tag];
+    end
+
+    // each Dropping slot waits exactly once in the drop queue or stages
+    d_seen = {TAGS{1'b0}};
+    d_due_live = d_due & (bx_phase != PH_FIRST) & (bx_phase <= PH_SLOT);
+    inv_drop_ok = (d_level <= PTR_MAX) & (d_wr == d_rd + d_level[TAG_W-1:0]) &
+        (~d_a | (bx_phase == PH_LAST) | (bx_phase == PH_FIRST));
+    for (pos = 0; pos < TAGS; pos = pos + 1) begin
+      d_index = d_rd + pos[TAG_W-1:0];
+      d_tag   = dropq_ring[d_index*TAG_W+:TAG_W];
+      if (pos < d_level) begin
+        inv_drop_ok   = inv_drop_ok & ~d_seen[d_tag];
+        d_seen[d_tag] = 1'b1;
+      end
+    end
+    if (d_a) begin
+      inv_drop_ok     = inv_drop_ok & ~d_seen[d_a_tag];
+      d_seen[d_a_tag] = 1'b1;
+    end
+    if (d_b) begin
+      inv_drop_ok     = inv_drop_ok & ~d_seen[d_b_tag];
+      d_seen[d_b_tag] = 1'b1;
+    end
+    if (d_due_live) begin
+      inv_drop_ok       = inv_drop_ok & ~d_seen[d_due_tag];
+      d_seen[d_due_tag] = 1'b1;
+    end
+    inv_drop_ok = inv_drop_ok & (d_seen == dropping_vec);
+
+    // request queue from the builder pointer
+    // Started events are Reading and the others wait. A builder may end an
+    // event that it took in the last cycle of a matrix reset before the event
+    // is drained again, so the drain pointer is bounded by the started pointer
+    // only.
+    q_len = q_wr - q_build;
+    q_started = q_start - q_build;
+    q_redrain = q_start - q_drain;
+    inv_queue_ok = (q_len <= PTR_MAX) & (q_started <= q_len) & (q_redrain <= PTR_MAX) &
+        (building_reg == q_building) &
+        (~q_building | ((q_started != {PTR_W{1'b0}}) & (q_settle == 2'd0) & ~q_valid)) &
+        (~q_valid | ((q_started != {PTR_W{1'b0}}) & (q_settle == 2'd0)));
+    inv_emit_ok = 1'b1;
+    q_seen = {TAGS{1'b0}};
+    for (pos = 0; pos < TAGS; pos = pos + 1) begin
+      q_index = q_build[TAG_W-1:0] + pos[TAG_W-1:0];
+      q_tag   = build_ring[q_index*TAG_W+:TAG_W];
+      if (pos < q_len) begin
+        inv_queue_ok = inv_queue_ok & ~q_seen[q_tag] &
+            (drain_ring[q_index*TAG_W+:TAG_W] == q_tag) &
+            ((pos < q_started) ? reading_vec[q_tag] : (pending_vec[q_tag] | requested_vec[q_tag]));
+        if (~order_set[q_tag]) begin
+          inv_emit_ok = inv_emit_ok & ((older_reg[q_tag*TAGS+:TAGS] & q_seen) == {TAGS{1'b0}});
+        end
+        q_seen[q_tag] = 1'b1;
+      end
+    end
+    q_wait = {TAGS{1'b0}};
+    if ((bx_phase == PH_REQ) & look_req_ok) q_wait[look_req_slot] = 1'b1;
+    inv_queue_ok = inv_queue_ok & (q_seen == (queued_vec & ~free_pend_vec & ~q_wait));
+
+    // head of the builder and candidate of the drain
+    q_tag = build_ring[q_build[TAG_W-1:0]*TAG_W+:TAG_W];
+    if ((q_settle != 2'd2) & (q_len != {PTR_W{1'b0}}) &
+        ((q_started != {PTR_W{1'b0}}) | ((bx_phase != PH_REQ) & (bx_phase != PH_PUSH)))) begin
+      inv_queue_ok = inv_queue_ok & (q_head == q_tag);
+    end
+    if (q_valid) begin
+      inv_queue_ok = inv_queue_ok & (ev_tag == q_tag);
+    end
+    if ((bx_phase == PH_CW) & ~mrst_cross) begin
+      inv_queue_ok = inv_queue_ok &
+          (q_cand_tag == drain_ring[q_drain[TAG_W-1:0]*TAG_W+:TAG_W]) &
+          (q_cand_avail == (q_drain != q_wr)) & (q_cand_redrain == (q_drain != q_start));
+    end
+
+    // emitted events
+    for (slot_index = 0; slot_index < TAGS; slot_index = slot_index + 1) begin
+      if (queued_vec[slot_index]) begin
+        inv_emit_ok = inv_emit_ok & (emitted_reg[slot_index] == (free_pend_vec[slot_index] |
+            (q_building & (q_head == slot_index[TAG_W-1:0]))));
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // Check enable
   // ---------------------------------------------------------------------------
   // Registers start at random values, so the checks start one cycle after the
@@ -325,6 +637,15 @@ module lroc_trig_chk #(
       f_ev_reading : assert (valid_ok);
       f_builder : assert (builder_ok);
       assume (cmd_ok);
+
+      // slot proof invariants
+      f_slot_inv_state : assert (inv_state_ok);
+      f_slot_inv_rel : assert (inv_rel_ok);
+      f_slot_inv_list : assert (inv_list_ok);
+      f_slot_inv_member : assert (inv_member_ok);
+      f_slot_inv_drop : assert (inv_drop_ok);
+      f_slot_inv_queue : assert (inv_queue_ok);
+      f_slot_inv_emit : assert (inv_emit_ok);
     end
   end
 `else
@@ -387,6 +708,35 @@ module lroc_trig_chk #(
   a_cmd_phase :
   assert property (@(posedge clk_per) disable iff (check_off) cmd_ok)
   else $error("command pulse outside the command phase");
+
+  // slot proof invariants
+  a_slot_inv_state :
+  assert property (@(posedge clk_per) disable iff (check_off) inv_state_ok)
+  else $error("slot state, queued bit and trailer flag disagree");
+
+  a_slot_inv_rel :
+  assert property (@(posedge clk_per) disable iff (check_off) inv_rel_ok)
+  else $error("held commands or lookups disagree with the released trigger");
+
+  a_slot_inv_list :
+  assert property (@(posedge clk_per) disable iff (check_off) inv_list_ok)
+  else $error("timeout list is not one path from head to tail");
+
+  a_slot_inv_member :
+  assert property (@(posedge clk_per) disable iff (check_off) inv_member_ok)
+  else $error("timeout list holds a slot that is not Tagged and unqueued");
+
+  a_slot_inv_drop :
+  assert property (@(posedge clk_per) disable iff (check_off) inv_drop_ok)
+  else $error("Dropping slot not waiting exactly once for its drop");
+
+  a_slot_inv_queue :
+  assert property (@(posedge clk_per) disable iff (check_off) inv_queue_ok)
+  else $error("request queue disagrees with the slot states");
+
+  a_slot_inv_emit :
+  assert property (@(posedge clk_per) disable iff (check_off) inv_emit_ok)
+  else $error("emitted flags or request order disagree with the queue");
 `endif
 
 endmodule
