@@ -246,11 +246,11 @@ leave them reachable.
    counted (``f_grant_free``,
    ``f_grant_once``, ``f_drop_count``,
    ``f_loss_count``)
-4  Slot steps of interface 5.4          slot_step      ``lroc_trig``, 4 slots,   smtbmc bitwuzla, No failure in 50 cycles
-   (``f_slot_step``)                                   2 columns                 bounded
-5  Free left only by a trigger          leave_free     as 4                      as 4             No failure in 50 cycles
+4  Slot steps of interface 5.4          slot_step      ``lroc_trig``, 4 slots,   smtbmc yices,    Proved
+   (``f_slot_step``)                                   2 columns                 k-induction 12
+5  Free left only by a trigger          leave_free     as 4                      as 4             Proved
    (``f_leave_free``)
-6  Events offered in request order      emit_order     as 4                      as 4             No failure in 50 cycles
+6  Events offered in request order      emit_order     as 4                      as 4             Proved
    (``f_order``, ``f_ev_reading``,
    ``f_ev_hold``)
 7  Busy from its two conditions         busy_rule      as 4                      abc pdr          Proved
@@ -263,9 +263,41 @@ leave them reachable.
                                                                                  cover 60
 == ==================================== ============== ========================= ================ ==========================
 
-The slot steps, Free exits and emission order depend on the request queue and the timeout list, which
-are held in arrays. Neither the property-directed engine nor induction closed on them in the five to
-fifteen minutes tried at 2 and 4 slots, so they are proved to a depth of five crossings from reset.
+The slot steps, Free exits and emission order depend on the request queue, the timeout list and the
+drop queue, which are held in arrays. Induction closes on them with the seven invariants below, which
+the checker reads from the table's registers and arrays and which each of the three proofs proves
+with its own property. Induction succeeds at 3 steps, and the proofs are run with depth 12 because
+the solver took about half as long with it. Each proof took 20 to 22 s on one core.
+
+========================= ===========================================================================
+Invariant                 Holds that
+========================= ===========================================================================
+``f_slot_inv_state``      Requested and Reading slots are queued, Free, Tagged and Dropping slots are
+                          not, and only a Reading slot waits to be freed after its trailer.
+``f_slot_inv_rel``        The commands held for phase 3 and the lookups of phase 3 agree with the
+                          trigger released in the crossing, and a trigger is accepted into a Free slot.
+``f_slot_inv_list``       The timeout list is one path from its head to its tail through exactly its
+                          members.
+``f_slot_inv_member``     Every member is Tagged and unqueued, apart from a request taking effect, a
+                          timeout fires only at the head, and a waiting push is for a Tagged slot
+                          outside the list.
+``f_slot_inv_drop``       Every Dropping slot waits exactly once in the drop queue or the drop stages,
+                          and no other slot does.
+``f_slot_inv_queue``      The queue from the builder pointer holds each queued slot once, Reading up to
+                          the started pointer and Pending or Requested after it, and the builder head
+                          and the drain candidate agree with it.
+``f_slot_inv_emit``       A queued slot is marked emitted exactly while it is built or waits for its
+                          trailer, and no slot in the queue was queued after a slot behind it.
+========================= ===========================================================================
+
+The checker keeps the request order as a queued-before relation between slots. Order numbers of a
+fixed width would wrap when one event waits at the builder while many others are queued and cleared.
+The builder model may end an event that it took in the last cycle of a matrix reset before that
+event is drained again, so the drain pointer can fall behind the builder pointer, and the invariants
+allow it. The concurrent forms of the seven invariants passed in the trigger-table unit tests
+(``trig_window_stages``, ``trig_request_timeout`` and the eight ``trig_random`` tests) and in
+``top2_readout_request_burst``.
+
 The read bound was left undecided by the property-directed engine, so it fails ``make formal``. The
 concurrent forms of all eight properties passed in the top-level tests that were run with the
 trigger-table checker bound (the three two-column tests, ``top_smoke`` and ``top_reset_matrix``), and

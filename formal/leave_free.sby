@@ -3,7 +3,7 @@
 # =============================================================================
 [options]
 mode prove
-depth 3
+depth 12
 
 [engines]
 smtbmc yices

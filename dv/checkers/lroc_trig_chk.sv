@@ -78,7 +78,7 @@ module lroc_trig_chk #(
   reg     [         TAGS-1:0] free_prev_reg;
   reg     [         TAGS-1:0] queued_prev_reg;
   reg     [         TAGS-1:0] emitted_reg;
-  reg     [    TAGS*TAGS-1:0] older_reg;
+  reg     [         TAGS-1:0] before_reg      [TAGS];
   reg                         rel_reg;
   reg     [        TAG_W-1:0] rel_tag_reg;
   reg                         hold_reg;
@@ -97,7 +97,6 @@ module lroc_trig_chk #(
   reg     [   TAGS*AGE_W-1:0] wait_reg;
   integer                     index;
   integer                     check;
-  integer                     peer;
 
   wire                        handshake;
   wire    [        TAG_W-1:0] ev_tag;
@@ -122,7 +121,6 @@ module lroc_trig_chk #(
       free_prev_reg   <= {TAGS{1'b1}};
       queued_prev_reg <= {TAGS{1'b0}};
       emitted_reg     <= {TAGS{1'b0}};
-      older_reg       <= {TAGS * TAGS{1'b0}};
       rel_reg         <= 1'b0;
       rel_tag_reg     <= {TAG_W{1'b0}};
       hold_reg        <= 1'b0;
@@ -138,6 +136,9 @@ module lroc_trig_chk #(
       drain_age_reg   <= {AGE_W{1'b0}};
       env_ok_reg      <= 1'b1;
       wait_reg        <= {TAGS * AGE_W{1'b0}};
+      for (index = 0; index < TAGS; index = index + 1) begin
+        before_reg[index] <= {TAGS{1'b0}};
+      end
     end else begin
       free_prev_reg   <= free_vec;
       queued_prev_reg <= queued_vec;
@@ -147,14 +148,10 @@ module lroc_trig_chk #(
       cw_prev_reg     <= cw_trig;
       phase_prev_reg  <= bx_phase;
 
-      // request order, bit a * TAGS + b set when a was queued before b
+      // request order, bit a of row b set when a was queued before b
       for (index = 0; index < TAGS; index = index + 1) begin
-        if (order_set[index]) begin
-          for (peer = 0; peer < TAGS; peer = peer + 1) begin
-            older_reg[index*TAGS+peer] <= 1'b0;
-            older_reg[peer*TAGS+index] <= queued_vec[peer] & ~order_set[peer];
-          end
-        end
+        before_reg[index] <= order_set[index] ? (queued_vec & ~order_set) :
+            (before_reg[index] & ~order_set);
       end
       emitted_reg <= (emitted_reg & queued_vec) | (handshake ? ({{TAGS - 1{1'b0}}, 1'b1} << ev_tag) : {TAGS{1'b0}});
 
@@ -225,7 +222,7 @@ module lroc_trig_chk #(
   always @* begin
     for (check = 0; check < TAGS; check = check + 1) begin
       order_ok[check] = ~handshake | (check[TAG_W-1:0] == ev_tag) | ~queued_vec[check] | order_set[check] |
-          emitted_reg[check] | ~older_reg[check*TAGS+int'(ev_tag)];
+          emitted_reg[check] | ~before_reg[ev_tag][check];
       leave_ok[check] = ~free_prev_reg[check] | free_vec[check] |
           (rel_reg & (rel_tag_reg == check[TAG_W-1:0]));
       wait_ok[check] = (wait_reg[check*AGE_W+:AGE_W] <= AGE_MAX);
@@ -293,25 +290,25 @@ module lroc_trig_chk #(
   localparam [`LROC_PHASE_W-1:0] PH_CW = `LROC_PHASE_CW;
   localparam [`LROC_PHASE_W-1:0] PH_LAST = `LROC_PHASE_LAST;
 
-  wire [      TAGS-1:0] free_pend_vec;
-  wire [      TAGS-1:0] tagged_vec;
-  wire [      TAGS-1:0] pending_vec;
-  wire [TAGS*TAG_W-1:0] build_ring;
-  wire [TAGS*TAG_W-1:0] drain_ring;
-  wire [TAGS*TAG_W-1:0] next_link;
-  wire [TAGS*TAG_W-1:0] prev_link;
-  wire [TAGS*TAG_W-1:0] dropq_ring;
+  wire [ TAGS-1:0] free_pend_vec;
+  wire [ TAGS-1:0] tagged_vec;
+  wire [ TAGS-1:0] pending_vec;
+  wire [TAG_W-1:0] build_ring    [TAGS];
+  wire [TAG_W-1:0] drain_ring    [TAGS];
+  wire [TAG_W-1:0] next_link     [TAGS];
+  wire [TAG_W-1:0] prev_link     [TAGS];
+  wire [TAG_W-1:0] dropq_ring    [TAGS];
 
   generate
     for (slot = 0; slot < TAGS; slot = slot + 1) begin : g_inv_view
-      assign free_pend_vec[slot]           = lroc_trig.g_slot[slot].free_pend_reg;
-      assign tagged_vec[slot]              = (state_flat[slot*ST_W+:ST_W] == `LROC_SLOT_TAGGED);
-      assign pending_vec[slot]             = (state_flat[slot*ST_W+:ST_W] == `LROC_SLOT_PENDING);
-      assign build_ring[slot*TAG_W+:TAG_W] = lroc_trig.u_queue.u_build_ring.mem_reg[slot];
-      assign drain_ring[slot*TAG_W+:TAG_W] = lroc_trig.u_queue.u_drain_ring.mem_reg[slot];
-      assign next_link[slot*TAG_W+:TAG_W]  = lroc_trig.u_timeout.u_next.mem_reg[slot];
-      assign prev_link[slot*TAG_W+:TAG_W]  = lroc_trig.u_timeout.u_prev.mem_reg[slot];
-      assign dropq_ring[slot*TAG_W+:TAG_W] = lroc_trig.u_dropq.u_ram.mem_reg[slot];
+      assign free_pend_vec[slot] = lroc_trig.g_slot[slot].free_pend_reg;
+      assign tagged_vec[slot]    = (state_flat[slot*ST_W+:ST_W] == `LROC_SLOT_TAGGED);
+      assign pending_vec[slot]   = (state_flat[slot*ST_W+:ST_W] == `LROC_SLOT_PENDING);
+      assign build_ring[slot]    = lroc_trig.u_queue.u_build_ring.mem_reg[slot];
+      assign drain_ring[slot]    = lroc_trig.u_queue.u_drain_ring.mem_reg[slot];
+      assign next_link[slot]     = lroc_trig.u_timeout.u_next.mem_reg[slot];
+      assign prev_link[slot]     = lroc_trig.u_timeout.u_prev.mem_reg[slot];
+      assign dropq_ring[slot]    = lroc_trig.u_dropq.u_ram.mem_reg[slot];
     end
   endgenerate
 
@@ -422,6 +419,7 @@ module lroc_trig_chk #(
   reg     [PTR_W-1:0] q_started;
   reg     [PTR_W-1:0] q_redrain;
   reg     [ TAGS-1:0] q_seen;
+  reg     [ TAGS-1:0] q_after;
   reg     [ TAGS-1:0] q_wait;
   reg     [TAG_W-1:0] q_index;
   reg     [TAG_W-1:0] q_tag;
@@ -475,22 +473,21 @@ module lroc_trig_chk #(
         ((t_count == {TAG_W + 1{1'b0}}) | (t_member[t_head] & t_member[t_tail]));
     for (slot_index = 0; slot_index < TAGS; slot_index = slot_index + 1) begin
       if (t_member[slot_index] & (slot_index[TAG_W-1:0] != t_tail)) begin
-        link = next_link[slot_index*TAG_W+:TAG_W];
+        link = next_link[slot_index];
         inv_list_ok = inv_list_ok & t_member[link] & (link != t_head) &
             (link != slot_index[TAG_W-1:0]) &
-            (prev_link[link*TAG_W+:TAG_W] == slot_index[TAG_W-1:0]);
+            (prev_link[link] == slot_index[TAG_W-1:0]);
       end
       if (t_member[slot_index] & (slot_index[TAG_W-1:0] != t_head)) begin
-        link = prev_link[slot_index*TAG_W+:TAG_W];
-        inv_list_ok = inv_list_ok & t_member[link] &
-            (next_link[link*TAG_W+:TAG_W] == slot_index[TAG_W-1:0]);
+        link = prev_link[slot_index];
+        inv_list_ok = inv_list_ok & t_member[link] & (next_link[link] == slot_index[TAG_W-1:0]);
       end
     end
     t_node = t_head;
     for (pos = 1; pos < TAGS; pos = pos + 1) begin
       if (pos < t_count) begin
         inv_list_ok = inv_list_ok & (t_node != t_tail);
-        t_node      = next_link[t_node*TAG_W+:TAG_W];
+        t_node      = next_link[t_node];
       end
     end
     inv_list_ok   = inv_list_ok & ((t_count == {TAG_W + 1{1'b0}}) | (t_node == t_tail));
@@ -521,7 +518,7 @@ module lroc_trig_chk #(
         (~d_a | (bx_phase == PH_LAST) | (bx_phase == PH_FIRST));
     for (pos = 0; pos < TAGS; pos = pos + 1) begin
       d_index = d_rd + pos[TAG_W-1:0];
-      d_tag   = dropq_ring[d_index*TAG_W+:TAG_W];
+      d_tag   = dropq_ring[d_index];
       if (pos < d_level) begin
         inv_drop_ok   = inv_drop_ok & ~d_seen[d_tag];
         d_seen[d_tag] = 1'b1;
@@ -553,18 +550,14 @@ module lroc_trig_chk #(
         (building_reg == q_building) &
         (~q_building | ((q_started != {PTR_W{1'b0}}) & (q_settle == 2'd0) & ~q_valid)) &
         (~q_valid | ((q_started != {PTR_W{1'b0}}) & (q_settle == 2'd0)));
-    inv_emit_ok = 1'b1;
     q_seen = {TAGS{1'b0}};
     for (pos = 0; pos < TAGS; pos = pos + 1) begin
       q_index = q_build[TAG_W-1:0] + pos[TAG_W-1:0];
-      q_tag   = build_ring[q_index*TAG_W+:TAG_W];
+      q_tag   = build_ring[q_index];
       if (pos < q_len) begin
         inv_queue_ok = inv_queue_ok & ~q_seen[q_tag] &
-            (drain_ring[q_index*TAG_W+:TAG_W] == q_tag) &
+            (drain_ring[q_index] == q_tag) &
             ((pos < q_started) ? reading_vec[q_tag] : (pending_vec[q_tag] | requested_vec[q_tag]));
-        if (~order_set[q_tag]) begin
-          inv_emit_ok = inv_emit_ok & ((older_reg[q_tag*TAGS+:TAGS] & q_seen) == {TAGS{1'b0}});
-        end
         q_seen[q_tag] = 1'b1;
       end
     end
@@ -573,7 +566,7 @@ module lroc_trig_chk #(
     inv_queue_ok = inv_queue_ok & (q_seen == (queued_vec & ~free_pend_vec & ~q_wait));
 
     // head of the builder and candidate of the drain
-    q_tag = build_ring[q_build[TAG_W-1:0]*TAG_W+:TAG_W];
+    q_tag = build_ring[q_build[TAG_W-1:0]];
     if ((q_settle != 2'd2) & (q_len != {PTR_W{1'b0}}) &
         ((q_started != {PTR_W{1'b0}}) | ((bx_phase != PH_REQ) & (bx_phase != PH_PUSH)))) begin
       inv_queue_ok = inv_queue_ok & (q_head == q_tag);
@@ -583,11 +576,21 @@ module lroc_trig_chk #(
     end
     if ((bx_phase == PH_CW) & ~mrst_cross) begin
       inv_queue_ok = inv_queue_ok &
-          (q_cand_tag == drain_ring[q_drain[TAG_W-1:0]*TAG_W+:TAG_W]) &
+          (q_cand_tag == drain_ring[q_drain[TAG_W-1:0]]) &
           (q_cand_avail == (q_drain != q_wr)) & (q_cand_redrain == (q_drain != q_start));
     end
 
-    // emitted events
+    // emitted events, and request order along the queue
+    inv_emit_ok = 1'b1;
+    q_after     = {TAGS{1'b0}};
+    for (pos = TAGS - 1; pos >= 0; pos = pos - 1) begin
+      q_index = q_build[TAG_W-1:0] + pos[TAG_W-1:0];
+      q_tag   = build_ring[q_index];
+      if ((pos < q_len) & ~order_set[q_tag]) begin
+        inv_emit_ok    = inv_emit_ok & ((before_reg[q_tag] & q_after) == {TAGS{1'b0}});
+        q_after[q_tag] = 1'b1;
+      end
+    end
     for (slot_index = 0; slot_index < TAGS; slot_index = slot_index + 1) begin
       if (queued_vec[slot_index]) begin
         inv_emit_ok = inv_emit_ok & (emitted_reg[slot_index] == (free_pend_vec[slot_index] |
