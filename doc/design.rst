@@ -295,8 +295,11 @@ fixed width would wrap when one event waits at the builder while many others are
 The builder model may end an event that it took in the last cycle of a matrix reset before that
 event is drained again, so the drain pointer can fall behind the builder pointer, and the invariants
 allow it. The concurrent forms of the seven invariants passed in the trigger-table unit tests
-(``trig_window_stages``, ``trig_request_timeout`` and the eight ``trig_random`` tests) and in
-``top2_readout_request_burst``.
+(``trig_window_stages``, ``trig_request_timeout`` and the eight ``trig_random`` tests) and in 16
+two-column tests (``top2_readout_request_burst``, ``_request_order``, ``_slot_reuse``,
+``_busy_full``, ``_timeout``, ``_timeout_write`` and ``_random_21``, ``top2_random_traffic_sim``,
+``top2_svc_inj_collision``, and ``top2_err_clear_auto``, ``_clear_request``, ``_hit_cap``,
+``_reset_matrix``, ``_short_reset_bx``, ``_reset_periphery`` and ``_short_reset_per``).
 
 The read bound was left undecided by the property-directed engine, so it fails ``make formal``. The
 concurrent forms of all eight properties passed in the top-level tests that were run with the
