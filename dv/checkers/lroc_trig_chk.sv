@@ -99,9 +99,9 @@ module lroc_trig_chk #(
   genvar slot;
   generate
     for (slot = 0; slot < TAGS; slot = slot + 1) begin : g_view
-      assign free_vec[slot]     = (state_flat[slot*ST_W+:ST_W] == `LROC_SLOT_FREE);
-      assign dropping_vec[slot] = (state_flat[slot*ST_W+:ST_W] == `LROC_SLOT_DROPPING);
-      assign reading_vec[slot]  = (state_flat[slot*ST_W+:ST_W] == `LROC_SLOT_READING);
+      assign free_vec[slot]      = (state_flat[slot*ST_W+:ST_W] == `LROC_SLOT_FREE);
+      assign dropping_vec[slot]  = (state_flat[slot*ST_W+:ST_W] == `LROC_SLOT_DROPPING);
+      assign reading_vec[slot]   = (state_flat[slot*ST_W+:ST_W] == `LROC_SLOT_READING);
       assign requested_vec[slot] = (state_flat[slot*ST_W+:ST_W] == `LROC_SLOT_REQUESTED);
     end
   endgenerate
@@ -290,7 +290,7 @@ module lroc_trig_chk #(
       from = state_prev_reg[check*ST_W+:ST_W];
       to = state_flat[check*ST_W+:ST_W];
       case (from)
-        `LROC_SLOT_FREE:      step_ok[check] = (to == `LROC_SLOT_FREE) | (to == `LROC_SLOT_PENDING);
+        `LROC_SLOT_FREE: step_ok[check] = (to == `LROC_SLOT_FREE) | (to == `LROC_SLOT_PENDING);
         `LROC_SLOT_PENDING:
         step_ok[check] = (to == `LROC_SLOT_PENDING) | (to == `LROC_SLOT_TAGGED) |
             (to == `LROC_SLOT_REQUESTED) | (to == `LROC_SLOT_READING) | (to == `LROC_SLOT_FREE);
@@ -300,9 +300,9 @@ module lroc_trig_chk #(
         `LROC_SLOT_REQUESTED:
         step_ok[check] = (to == `LROC_SLOT_REQUESTED) | (to == `LROC_SLOT_READING) |
             (to == `LROC_SLOT_FREE);
-        `LROC_SLOT_READING:   step_ok[check] = (to == `LROC_SLOT_READING) | (to == `LROC_SLOT_FREE);
-        `LROC_SLOT_DROPPING:  step_ok[check] = (to == `LROC_SLOT_DROPPING) | (to == `LROC_SLOT_FREE);
-        default:              step_ok[check] = 1'b0;
+        `LROC_SLOT_READING: step_ok[check] = (to == `LROC_SLOT_READING) | (to == `LROC_SLOT_FREE);
+        `LROC_SLOT_DROPPING: step_ok[check] = (to == `LROC_SLOT_DROPPING) | (to == `LROC_SLOT_FREE);
+        default: step_ok[check] = 1'b0;
       endcase
     end
   end
@@ -352,8 +352,6 @@ module lroc_trig_chk #(
   wire [ TAGS-1:0] free_pend_vec;
   wire [ TAGS-1:0] tagged_vec;
   wire [ TAGS-1:0] pending_vec;
-  wire [TAG_W-1:0] build_ring    [TAGS];
-  wire [TAG_W-1:0] drain_ring    [TAGS];
   wire [TAG_W-1:0] next_link     [TAGS];
   wire [TAG_W-1:0] prev_link     [TAGS];
   wire [TAG_W-1:0] dropq_ring    [TAGS];
@@ -363,8 +361,6 @@ module lroc_trig_chk #(
       assign free_pend_vec[slot] = lroc_trig.g_slot[slot].free_pend_reg;
       assign tagged_vec[slot]    = (state_flat[slot*ST_W+:ST_W] == `LROC_SLOT_TAGGED);
       assign pending_vec[slot]   = (state_flat[slot*ST_W+:ST_W] == `LROC_SLOT_PENDING);
-      assign build_ring[slot]    = lroc_trig.u_queue.u_build_ring.mem_reg[slot];
-      assign drain_ring[slot]    = lroc_trig.u_queue.u_drain_ring.mem_reg[slot];
       assign next_link[slot]     = lroc_trig.u_timeout.u_next.mem_reg[slot];
       assign prev_link[slot]     = lroc_trig.u_timeout.u_prev.mem_reg[slot];
       assign dropq_ring[slot]    = lroc_trig.u_dropq.u_ram.mem_reg[slot];
@@ -813,12 +809,8 @@ module lroc_trig_chk #(
   // Invariants of the slots, the request queue, the drain and the window that
   // the read bound proof needs for induction. They hold while env_ok_reg is
   // set, that is until the first matrix reset or late drain.
-  localparam PTR_W = TAG_W + 1;
   localparam [PTR_W-1:0] PTR_TAGS = TAGS;
-  localparam [`LROC_PHASE_W-1:0] PH_REQ = 4'd5;
 
-  wire    [ TAGS-1:0] pending_vec;
-  wire    [ TAGS-1:0] tagged_vec;
   wire    [ TAGS-1:0] undrained_vec;
   wire    [PTR_W-1:0] undrained_count;
   wire    [PTR_W-1:0] drained_count;
@@ -830,13 +822,6 @@ module lroc_trig_chk #(
   reg     [PTR_W-1:0] position;
   reg     [TAG_W-1:0] ring_tag;
   integer             entry;
-
-  generate
-    for (slot = 0; slot < TAGS; slot = slot + 1) begin : g_helper_view
-      assign pending_vec[slot] = (state_flat[slot*ST_W+:ST_W] == `LROC_SLOT_PENDING);
-      assign tagged_vec[slot]  = (state_flat[slot*ST_W+:ST_W] == `LROC_SLOT_TAGGED);
-    end
-  endgenerate
 
   assign undrained_vec   = queued_vec & (pending_vec | requested_vec);
   assign undrained_count = wr_ptr - drain_ptr;
@@ -902,11 +887,14 @@ module lroc_trig_chk #(
   // A read request queues its slot in phase 4 and enters the queue in phase 5.
   assign queue_ok = ring_ok & (drain_ptr == start_ptr) &
       ((wr_ptr - build_ptr) <= PTR_TAGS) & (drained_count <= (wr_ptr - build_ptr)) &
-      ($countones(undrained_seen) == undrained_count) &
-      ($countones(drained_seen) == drained_count) &
-      (reading_vec == (drained_seen | freeing_reg)) &
-      ((drained_seen & freeing_reg) == {TAGS{1'b0}}) &
-      ((bx_phase == PH_REQ) | ($countones(undrained_vec) == undrained_count));
+      ($countones(
+      undrained_seen
+  ) == undrained_count) & ($countones(
+      drained_seen
+  ) == drained_count) & (reading_vec == (drained_seen | freeing_reg)) &
+      ((drained_seen & freeing_reg) == {TAGS{1'b0}}) & ((bx_phase == PH_REQ) | ($countones(
+      undrained_vec
+  ) == undrained_count));
   assign builder_head_ok = (ev_building == building_reg) & ~(ev_building & m_ev_valid) &
       (~(ev_building | m_ev_valid) |
        ((drained_count != {PTR_W{1'b0}}) & (head_tag == build_ring[build_ptr[TAG_W-1:0]])));
