@@ -224,7 +224,7 @@ module lroc_evb #(
     bcnt_reg,
     sent_reg,
     trunc_flag,
-    mreset_flag,
+    mreset_reg,
     merr_reg,
     trunc_cnt_reg
   };
@@ -363,6 +363,7 @@ module lroc_evb #(
       end
 
       default: begin
+        mreset_next = mreset_flag;
         if (ev_done) begin
           state_next = ST_IDLE;
         end
@@ -446,17 +447,18 @@ module lroc_evb #(
   lroc_evb_pack #(
       .ITEM_W(ITEM_W)
   ) u_pack (
-      .clk_per      (clk_per),
-      .rst_per      (rst_per),
-      .bx_phase     (bx_phase),
-      .cfg_pack_hold(cfg_pack_hold),
-      .s_item_valid (pack_valid),
-      .s_item_data  (pack_data),
-      .s_item_ready (pack_ready),
-      .m_block_valid(m_block_valid),
-      .m_block_data (m_block_data),
-      .m_block_ready(m_block_ready),
-      .ev_done      (ev_done)
+      .clk_per       (clk_per),
+      .rst_per       (rst_per),
+      .bx_phase      (bx_phase),
+      .cfg_pack_hold (cfg_pack_hold),
+      .s_item_valid  (pack_valid),
+      .s_item_data   (pack_data),
+      .s_item_ready  (pack_ready),
+      .m_block_valid (m_block_valid),
+      .m_block_data  (m_block_data),
+      .m_block_ready (m_block_ready),
+      .trailer_mreset(mreset_flag),
+      .ev_done       (ev_done)
   );
 
 endmodule

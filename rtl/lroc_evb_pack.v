@@ -16,6 +16,7 @@ module lroc_evb_pack #(
     output wire                         m_block_valid,
     output wire [    `LROC_BLOCK_W-1:0] m_block_data,
     input  wire                         m_block_ready,
+    input  wire                         trailer_mreset,
     output wire                         ev_done
 );
 
@@ -24,6 +25,7 @@ module lroc_evb_pack #(
   localparam [1:0] ITEM_TRAILER = 2'd2;
   localparam REC_W = 51;
   localparam LEN_W = 6;
+  localparam MRESET_BIT = `LROC_TRUNC_CNT_W + `LROC_TFLAG_MRESET;
   localparam POS_W = 6;
   localparam HOLD_W = `LROC_PACK_HOLD_W;
   localparam [HOLD_W-1:0] HOLD_MAX = {HOLD_W{1'b1}};
@@ -205,6 +207,7 @@ module lroc_evb_pack #(
   reg  [         HOLD_W-1:0] hold_cnt_next;
   reg                        ev_done_reg;
 
+  wire [          REC_W-1:0] rec_word;
   wire [2*`LROC_BLOCK_W-1:0] placed;
   wire [  `LROC_BLOCK_W-1:0] merged;
   wire [            POS_W:0] rec_end;
@@ -212,8 +215,13 @@ module lroc_evb_pack #(
   reg                        block_valid;
   reg  [  `LROC_BLOCK_W-1:0] block_data;
 
-  assign placed  = {rec_data_reg, {(2 * `LROC_BLOCK_W - REC_W) {1'b0}}} >> pos_reg;
-  assign merged  = part_reg | placed[2*`LROC_BLOCK_W-1:`LROC_BLOCK_W];
+  // A matrix reset can close the event after its trailer was queued, so the
+  // trailer's flag is set again on its way into the block.
+  assign rec_word = rec_data_reg |
+      ({{(REC_W - 1) {1'b0}}, rec_trailer_reg & trailer_mreset} << MRESET_BIT);
+
+  assign placed = {rec_word, {(2 * `LROC_BLOCK_W - REC_W) {1'b0}}} >> pos_reg;
+  assign merged = part_reg | placed[2*`LROC_BLOCK_W-1:`LROC_BLOCK_W];
   assign rec_end = {1'b0, pos_reg} + {1'b0, rec_len_reg};
   assign pad_now = hold_reg & (hold_cnt_reg >= cfg_pack_hold) & ~rec_valid_reg & block_ready;
 
