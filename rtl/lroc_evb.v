@@ -224,7 +224,7 @@ module lroc_evb #(
     bcnt_reg,
     sent_reg,
     trunc_flag,
-    mreset_reg,
+    mreset_flag,
     merr_reg,
     trunc_cnt_reg
   };
@@ -363,7 +363,6 @@ module lroc_evb #(
       end
 
       default: begin
-        mreset_next = mreset_flag;
         if (ev_done) begin
           state_next = ST_IDLE;
         end

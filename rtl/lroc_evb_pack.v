@@ -215,8 +215,9 @@ module lroc_evb_pack #(
   reg                        block_valid;
   reg  [  `LROC_BLOCK_W-1:0] block_data;
 
-  // A matrix reset can close the event after its trailer was queued, so the
-  // trailer's flag is set again on its way into the block.
+  // A matrix reset can close the event after its trailer was queued. The table
+  // holds the flag until the event is done, so it is added as the trailer enters
+  // the block.
   assign rec_word = rec_data_reg |
       ({{(REC_W - 1) {1'b0}}, rec_trailer_reg & trailer_mreset} << MRESET_BIT);
 
