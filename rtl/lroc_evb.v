@@ -446,17 +446,18 @@ module lroc_evb #(
   lroc_evb_pack #(
       .ITEM_W(ITEM_W)
   ) u_pack (
-      .clk_per      (clk_per),
-      .rst_per      (rst_per),
-      .bx_phase     (bx_phase),
-      .cfg_pack_hold(cfg_pack_hold),
-      .s_item_valid (pack_valid),
-      .s_item_data  (pack_data),
-      .s_item_ready (pack_ready),
-      .m_block_valid(m_block_valid),
-      .m_block_data (m_block_data),
-      .m_block_ready(m_block_ready),
-      .ev_done      (ev_done)
+      .clk_per       (clk_per),
+      .rst_per       (rst_per),
+      .bx_phase      (bx_phase),
+      .cfg_pack_hold (cfg_pack_hold),
+      .s_item_valid  (pack_valid),
+      .s_item_data   (pack_data),
+      .s_item_ready  (pack_ready),
+      .m_block_valid (m_block_valid),
+      .m_block_data  (m_block_data),
+      .m_block_ready (m_block_ready),
+      .trailer_mreset(mreset_flag),
+      .ev_done       (ev_done)
   );
 
 endmodule
