@@ -482,7 +482,11 @@ Bits     Field
 16       Truncated count, saturating, only when the truncated flag is set
 ======== =====================================================================
 
-The matrix-reset flag is set in every event that was in the trigger table during a matrix reset. The
+The matrix-reset flag is set in every event that was in the trigger table during a matrix reset,
+unless its trailer had already been handed to the lanes. A trailer carries the flag when ``rst_bx_n``
+is low at a rising ``clk_per`` edge before the edge at which the trailer is handed over. A trailer
+handed over at or before the first such edge keeps the flag clear, and its hits are complete,
+although the slot stays Reading until the next crossing. The
 marker-error flag is set when a column's end marker carried another tag. The builder then ends that
 column and goes on, so the event still completes.
 
