@@ -293,7 +293,7 @@ leave them reachable.
    ``f_free_bound``, five helpers)
 -- Region cases reached                 region_reach   as 1                      smtbmc yices,    All 5 reached
                                                                                  cover 12
--- Trigger-table cases reached          trig_reach     as 4                      smtbmc bitwuzla, All 5 reached
+-- Trigger-table cases reached          trig_reach     as 4                      smtbmc yices,    All 5 reached
                                                                                  cover 60
 == ==================================== ============== ========================= ================ ==========================
 

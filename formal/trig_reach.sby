@@ -6,7 +6,7 @@ mode cover
 depth 60
 
 [engines]
-smtbmc bitwuzla
+smtbmc yices
 
 [script]
 read_slang -D FORMAL -D LROC_FORMAL_COVER -D LROC_TAG_W=2 -D LROC_TAGS=4 -D LROC_BUSY_SLOTS=3 -I rtl rtl/lib/lroc_fifo.v rtl/lib/lroc_ram.v rtl/lroc_trig.v rtl/lroc_trig_drain.v rtl/lroc_trig_queue.v rtl/lroc_trig_window.v rtl/lroc_trig_timeout.v dv/checkers/lroc_trig_chk.sv formal/lroc_trig_ftop.sv --top lroc_trig_ftop
