@@ -44,7 +44,7 @@ export NPROC
 # Every stage runs even after a failure, and the test summary comes last.
 ci:
 	@status=0; \
-	for stage in lint elab; do \
+	for stage in lint elab formal; do \
 	  start=$$SECONDS; \
 	  $(MAKE) -j$(NPROC) -Otarget $$stage || status=1; \
 	  echo "$$stage: $$((SECONDS - start)) s"; \

@@ -186,8 +186,8 @@ below. Each has a directed test in the trigger-table testbench: ``trig_window_st
 5.1 Setup
 ---------
 
-``make formal`` runs SymbiYosys on the files in ``formal/``, one ``.sby`` file per property, outside
-CI. Every proof reads the RTL as it is, with sizes reduced through the ``ifndef`` macros of
+``make formal`` runs SymbiYosys on the files in ``formal/``, one ``.sby`` file per property, as a
+stage of CI. Every proof reads the RTL as it is, with sizes reduced through the ``ifndef`` macros of
 ``lroc_defs.vh``, and proves the ``FORMAL`` forms of the assertions in the bound checkers. The
 simulators check the concurrent forms of the same properties. A proof that fails, ends undecided or
 times out fails the target, and the target prints one line per proof with its result, mode, depth and
