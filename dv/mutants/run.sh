@@ -42,12 +42,10 @@ done
 throttle() { while (($(jobs -rp | wc -l) >= parallel)); do wait -n || true; done; }
 
 # -----------------------------------------------------------------------------
-# One run: a copy of rtl/, the rest of the tree linked, one test
+# Mutated tree: a copy of rtl/, the rest of the tree linked
 # -----------------------------------------------------------------------------
-# The test runner takes TEST_ROOT as the repository root, so the test builds
-# from the copy and the product is never touched.
-run_one() {
-  local dir=$build/$1 test=$2 unit=${3:-} line=${4:-} old=${5:-} new=${6:-} entry result code verdict
+make_tree() {
+  local dir=$1 unit=${2:-} line=${3:-} old=${4:-} new=${5:-} entry
   rm -rf "$dir"
   mkdir -p "$dir/tree"
   cp -r rtl "$dir/tree/rtl"
@@ -71,9 +69,19 @@ run_one() {
           else print text[i]
         } }' "rtl/$unit" > "$dir/mutated.v"; then
     echo "line gone" > "$dir/verdict"
-    return
+    return 1
   fi
-  [[ -n $unit ]] && cp "$dir/mutated.v" "$dir/tree/rtl/$unit"
+  [[ -z $unit ]] || cp "$dir/mutated.v" "$dir/tree/rtl/$unit"
+}
+
+# -----------------------------------------------------------------------------
+# One run of a catching test
+# -----------------------------------------------------------------------------
+# The test runner takes TEST_ROOT as the repository root, so the test builds
+# from the copy and the product is never touched.
+run_one() {
+  local dir=$build/$1 test=$2 result code verdict
+  make_tree "$dir" "${@:3}" || return 0
 
   awk -v name="$test" '$1 == name' "$test_list" > "$dir/tests.list"
   if [[ ! -s $dir/tests.list ]]; then
@@ -97,21 +105,60 @@ run_one() {
 }
 
 # -----------------------------------------------------------------------------
+# One equivalence proof
+# -----------------------------------------------------------------------------
+# The proof runs in the row's folder, where gold/ is the product and gate/ the
+# mutated tree. Only a completed proof of equivalence is a verdict.
+run_proof() {
+  local dir=$build/$1 proof=$2 code verdict
+  make_tree "$dir" "${@:3}" || return 0
+  ln -s "$root" "$dir/gold"
+  ln -s tree "$dir/gate"
+  if [[ ! -f $proof ]]; then
+    echo "no verdict: no proof file $proof" > "$dir/verdict"
+    return
+  fi
+  if ! command -v eqy > /dev/null; then
+    echo "no verdict: eqy is not on PATH" > "$dir/verdict"
+    return
+  fi
+
+  code=0
+  (cd "$dir" && timeout "$PROOF_TIMEOUT" eqy -j "$cores" -f -d eqy "$root/$proof" > proof.log 2>&1) || code=$?
+  if ((code == 0)) && [[ -f $dir/eqy/PASS ]]; then
+    verdict=equivalent
+  elif ((code == 124)); then
+    verdict="no verdict: proof stopped after $PROOF_TIMEOUT s"
+  elif [[ -f $dir/eqy/FAIL ]]; then
+    verdict="not equivalent"
+  else
+    verdict="no verdict: proof ended without a result, exit status $code"
+  fi
+  echo "$verdict" > "$dir/verdict"
+}
+
+# -----------------------------------------------------------------------------
 # Runs, with one unmutated run per catching test
 # -----------------------------------------------------------------------------
 # The cores are shared out when fewer runs than cores are due. A test bench
 # of a whole core column takes over 15 minutes to build on one core, so the
 # build limit is raised above the test runner's own default.
 export BUILD_TIMEOUT=${BUILD_TIMEOUT:-2400}
+PROOF_TIMEOUT=${PROOF_TIMEOUT:-300}
 runs=$(for ((i = 0; i < ${#ids[@]}; i++)); do
   [[ ${states[i]} == left* || ${tests[i]} == "none yet" ]] || echo "${tests[i]}" "${ids[i]}"
-done | awk '{ print $2; if (!seen[$1]++) print "unmutated" }' | wc -l)
-cores=$(($(nproc) / (runs < parallel ? (runs > 0 ? runs : 1) : parallel)))
+done | awk '{ print $2; if ($1 !~ /^eqy:/ && !seen[$1]++) print "unmutated" }' | wc -l)
+cores=$((${NPROC:-$(nproc)} / (runs < parallel ? (runs > 0 ? runs : 1) : parallel)))
 cores=$((cores > 0 ? cores : 1))
 
 start=$SECONDS
 for ((i = 0; i < ${#ids[@]}; i++)); do
   [[ ${states[i]} == left* || ${tests[i]} == "none yet" ]] && continue
+  if [[ ${tests[i]} == eqy:* ]]; then
+    throttle
+    run_proof "${ids[i]}" "${tests[i]#eqy:}" "${units[i]#rtl/}" "${lines[i]}" "${olds[i]}" "${news[i]}" &
+    continue
+  fi
   if [[ -z ${baselines[${tests[i]}]:-} ]]; then
     baselines[${tests[i]}]=1
     throttle
@@ -125,7 +172,7 @@ wait
 # -----------------------------------------------------------------------------
 # Summary
 # -----------------------------------------------------------------------------
-killed=0 survived=0 open=0 failing=0 waived=0
+killed=0 survived=0 equivalent=0 open=0 failing=0 waived=0
 for ((i = 0; i < ${#ids[@]}; i++)); do
   id=${ids[i]} test=${tests[i]} state=${states[i]}
   [[ $state == waived* ]] && waived=$((waived + 1))
@@ -135,6 +182,8 @@ for ((i = 0; i < ${#ids[@]}; i++)); do
     verdict="no verdict: no catching test yet"
   else
     verdict=$(cat "$build/$id/verdict" 2> /dev/null || echo "no verdict: no result")
+  fi
+  if [[ $state != left* && $test != "none yet" && $test != eqy:* ]]; then
     base=$(cat "$build/unmutated.$test/verdict" 2> /dev/null || echo "no result")
     if [[ $verdict != "line gone" && $base == killed ]]; then
       verdict="no verdict: $test fails on the unmutated RTL"
@@ -145,7 +194,8 @@ for ((i = 0; i < ${#ids[@]}; i++)); do
 
   case $verdict in
     killed) killed=$((killed + 1)) ;;
-    survived) survived=$((survived + 1)) ;;
+    survived | "not equivalent") survived=$((survived + 1)) ;;
+    equivalent) equivalent=$((equivalent + 1)) ;;
     left*) ;;
     *) open=$((open + 1)) ;;
   esac
@@ -153,14 +203,14 @@ for ((i = 0; i < ${#ids[@]}; i++)); do
   if [[ -n ${enabled[${units[i]}]:-} ]]; then
     if [[ $verdict == survived && ($state == equivalent* || $state == waived*) ]]; then
       note=", $state"
-    elif [[ $verdict != killed && $verdict != left* ]]; then
+    elif [[ $verdict != killed && $verdict != equivalent && $verdict != left* ]]; then
       note=", fails the target"
       failing=$((failing + 1))
     fi
   else
     note=", unit not enabled"
   fi
-  printf '%-4s %-28s %-8s %-12s %-24s %s%s\n' "$id" "${units[i]}:${lines[i]}" "${classes[i]}" \
+  printf '%-4s %-28s %-8s %-12s %-30s %s%s\n' "$id" "${units[i]}:${lines[i]}" "${classes[i]}" \
     "${ops[i]}" "$test" "$verdict" "$note"
 done
 
@@ -169,5 +219,5 @@ if ((waived > 2)); then
   failing=$((failing + 1))
 fi
 echo "mutants: ${#ids[@]} rows in $((SECONDS - start)) s, $open without a verdict, logs in $build"
-echo "$killed killed, $survived survived"
+echo "$killed killed, $equivalent equivalent, $survived survived"
 ((failing == 0))
