@@ -1,5 +1,5 @@
 // =============================================================================
-// lroc_eoc_chk.sv : occupancy and handshake checks for lroc_eoc
+// lroc_eoc_chk.sv : occupancy, handshake and order checks for lroc_eoc
 // =============================================================================
 `include "lroc_defs.vh"
 
@@ -13,8 +13,10 @@ module lroc_eoc_chk (
     input wire [   `LROC_EOC_MK_AW:0] mk_wr_ptr,
     input wire [   `LROC_EOC_MK_AW:0] mk_rd_ptr,
     input wire                        s_hit_valid,
+    input wire [`LROC_HIT_WORD_W-1:0] s_hit_data,
     input wire                        s_hit_ready,
     input wire                        s_mk_valid,
+    input wire [  `LROC_MARKER_W-1:0] s_mk_data,
     input wire                        s_mk_ready,
     input wire                        m_hit_valid,
     input wire [`LROC_HIT_WORD_W-1:0] m_hit_data,
@@ -87,10 +89,196 @@ module lroc_eoc_chk (
   assign bx_check_off  = rst_any_bx | ~bx_reset_done;
 
   // ---------------------------------------------------------------------------
-  // Properties
+  // Tracked hit word and marker
   // ---------------------------------------------------------------------------
-  // A level above the depth means an overflow, or an underflow that carried
-  // the read pointer past the write pointer.
+  // Words are counted in and out, and one word of each kind is tracked by its
+  // data and by the count of words ahead of it. The formal tools pick the
+  // tracked word freely, and the simulators track the next word written each
+  // time the last one has left. A word is picked in clk_bx and followed in
+  // clk_per, which takes it over at the first clk_per edge after the pick,
+  // before the word can reach the head. Counts carry two bits more than the
+  // pointers, so a difference of two counts keeps its sign.
+  localparam HIT_CW = HIT_AW + 3;
+  localparam MK_CW = MK_AW + 3;
+  localparam [HIT_CW-1:0] HIT_CNT_ONE = 1;
+  localparam [MK_CW-1:0] MK_CNT_ONE = 1;
+  localparam [HIT_CW-1:0] HIT_CNT_ZERO = 0;
+  localparam [MK_CW-1:0] MK_CNT_ZERO = 0;
+  localparam [HIT_CW-1:0] HIT_HELD_MAX = {2'b00, HIT_DEPTH} + HIT_CNT_ONE;
+  localparam [MK_CW-1:0] MK_HELD_MAX = {2'b00, MK_DEPTH} + MK_CNT_ONE;
+
+`ifdef FORMAL
+  (* anyseq *)wire hit_pick;
+  (* anyseq *)wire mk_pick;
+`else
+  wire hit_pick = 1'b1;
+  wire mk_pick = 1'b1;
+`endif
+
+  wire              hit_push;
+  wire              hit_pop;
+  wire              mk_push;
+  wire              mk_pop;
+  wire [HIT_CW-1:0] hit_held;
+  wire [ MK_CW-1:0] mk_held;
+
+  assign hit_push = s_hit_valid & s_hit_ready;
+  assign hit_pop  = m_hit_valid & m_hit_ready;
+  assign mk_push  = s_mk_valid & s_mk_ready;
+  assign mk_pop   = m_mk_valid & m_mk_ready;
+
+  // write side, and the pick
+  reg [          HIT_CW-1:0] hit_in_reg;
+  reg [           MK_CW-1:0] mk_in_reg;
+  reg                        hit_track_reg;
+  reg                        hit_flip_reg;
+  reg [          HIT_CW-1:0] hit_pos_reg;
+  reg [`LROC_HIT_WORD_W-1:0] hit_word_reg;
+  reg                        mk_track_reg;
+  reg                        mk_flip_reg;
+  reg [           MK_CW-1:0] mk_pos_reg;
+  reg [  `LROC_MARKER_W-1:0] mk_word_reg;
+  reg [          HIT_CW-1:0] mk_hits_reg;
+  reg                        hit_gone_reg;
+  reg                        mk_gone_reg;
+  reg                        hit_seen_reg;
+  reg                        mk_seen_reg;
+
+  always @(posedge clk_bx) begin
+    if (rst_any_bx) begin
+      hit_in_reg    <= HIT_CNT_ZERO;
+      mk_in_reg     <= MK_CNT_ZERO;
+      hit_track_reg <= 1'b0;
+      hit_flip_reg  <= 1'b0;
+      mk_track_reg  <= 1'b0;
+      mk_flip_reg   <= 1'b0;
+    end else begin
+      if (hit_push) hit_in_reg <= hit_in_reg + HIT_CNT_ONE;
+      if (mk_push) mk_in_reg <= mk_in_reg + MK_CNT_ONE;
+
+      if (hit_track_reg && hit_gone_reg && (hit_seen_reg == hit_flip_reg)) begin
+        hit_track_reg <= 1'b0;
+      end else if (!hit_track_reg && hit_push && hit_pick) begin
+        hit_track_reg <= 1'b1;
+        hit_flip_reg  <= ~hit_flip_reg;
+        hit_pos_reg   <= hit_in_reg;
+        hit_word_reg  <= s_hit_data;
+      end
+
+      // a hit written in the marker's own crossing counts as before it
+      if (mk_track_reg && mk_gone_reg && (mk_seen_reg == mk_flip_reg)) begin
+        mk_track_reg <= 1'b0;
+      end else if (!mk_track_reg && mk_push && mk_pick) begin
+        mk_track_reg <= 1'b1;
+        mk_flip_reg  <= ~mk_flip_reg;
+        mk_pos_reg   <= mk_in_reg;
+        mk_word_reg  <= s_mk_data;
+        mk_hits_reg  <= hit_in_reg + {{(HIT_CW - 1) {1'b0}}, hit_push};
+      end
+    end
+  end
+
+  // read side
+  reg  [HIT_CW-1:0] hit_out_reg;
+  reg  [ MK_CW-1:0] mk_out_reg;
+  reg  [HIT_CW-1:0] hit_ahead_reg;
+  reg  [ MK_CW-1:0] mk_ahead_reg;
+  reg  [HIT_CW-1:0] mk_before_reg;
+  wire              hit_follow;
+  wire              mk_follow;
+  wire              hit_at_head;
+  wire              mk_at_head;
+
+  assign hit_follow  = hit_track_reg & (hit_seen_reg == hit_flip_reg) & ~hit_gone_reg;
+  assign mk_follow   = mk_track_reg & (mk_seen_reg == mk_flip_reg) & ~mk_gone_reg;
+  assign hit_at_head = hit_follow & (hit_ahead_reg == HIT_CNT_ZERO);
+  assign mk_at_head  = mk_follow & (mk_ahead_reg == MK_CNT_ZERO);
+
+  always @(posedge clk_per) begin
+    if (in_reset) begin
+      hit_out_reg  <= HIT_CNT_ZERO;
+      mk_out_reg   <= MK_CNT_ZERO;
+      hit_seen_reg <= 1'b0;
+      hit_gone_reg <= 1'b0;
+      mk_seen_reg  <= 1'b0;
+      mk_gone_reg  <= 1'b0;
+    end else begin
+      if (hit_pop) hit_out_reg <= hit_out_reg + HIT_CNT_ONE;
+      if (mk_pop) mk_out_reg <= mk_out_reg + MK_CNT_ONE;
+
+      if (hit_track_reg && (hit_seen_reg != hit_flip_reg)) begin
+        hit_seen_reg  <= hit_flip_reg;
+        hit_gone_reg  <= 1'b0;
+        hit_ahead_reg <= hit_pos_reg - hit_out_reg - {{(HIT_CW - 1) {1'b0}}, hit_pop};
+      end else if (hit_follow && hit_pop) begin
+        if (hit_at_head) hit_gone_reg <= 1'b1;
+        else hit_ahead_reg <= hit_ahead_reg - HIT_CNT_ONE;
+      end
+
+      if (mk_track_reg && (mk_seen_reg != mk_flip_reg)) begin
+        mk_seen_reg   <= mk_flip_reg;
+        mk_gone_reg   <= 1'b0;
+        mk_ahead_reg  <= mk_pos_reg - mk_out_reg - {{(MK_CW - 1) {1'b0}}, mk_pop};
+        mk_before_reg <= mk_hits_reg - hit_out_reg - {{(HIT_CW - 1) {1'b0}}, hit_pop};
+      end else begin
+        if (mk_follow && mk_pop) begin
+          if (mk_at_head) mk_gone_reg <= 1'b1;
+          else mk_ahead_reg <= mk_ahead_reg - MK_CNT_ONE;
+        end
+        if (mk_follow && hit_pop && (mk_before_reg != HIT_CNT_ZERO)) begin
+          mk_before_reg <= mk_before_reg - HIT_CNT_ONE;
+        end
+      end
+    end
+  end
+
+  // held words not offered for a whole cycle
+  reg hit_idle_reg;
+  reg mk_idle_reg;
+
+  assign hit_held = hit_in_reg - hit_out_reg;
+  assign mk_held  = mk_in_reg - mk_out_reg;
+
+  always @(posedge clk_per) begin
+    hit_idle_reg <= ~in_reset & (hit_held != HIT_CNT_ZERO) & ~m_hit_valid;
+    mk_idle_reg  <= ~in_reset & (mk_held != MK_CNT_ZERO) & ~m_mk_valid;
+  end
+
+  // Order holds when the word offered with no word ahead of it is the tracked
+  // word. A word lost, repeated or added shifts the later words, so the count
+  // and order checks together find it.
+  wire hit_order_ok;
+  wire hit_count_ok;
+  wire hit_offer_ok;
+  wire mk_order_ok;
+  wire mk_count_ok;
+  wire mk_offer_ok;
+  wire mk_after_ok;
+
+  assign hit_order_ok = ~(hit_at_head & m_hit_valid) | (m_hit_data == hit_word_reg);
+  assign hit_count_ok = ~hit_held[HIT_CW-1] & (hit_held <= HIT_HELD_MAX);
+  assign hit_offer_ok = ~(hit_idle_reg & (hit_held != HIT_CNT_ZERO) & ~m_hit_valid);
+  assign mk_order_ok  = ~(mk_at_head & m_mk_valid) | (m_mk_data == mk_word_reg);
+  assign mk_count_ok  = ~mk_held[MK_CW-1] & (mk_held <= MK_HELD_MAX);
+  assign mk_offer_ok  = ~(mk_idle_reg & (mk_held != MK_CNT_ZERO) & ~m_mk_valid);
+
+  // a marker is offered only while every hit written before it is offered
+  assign mk_after_ok  = ~(mk_at_head & m_mk_valid & (mk_before_reg != HIT_CNT_ZERO)) | m_hit_valid;
+
+  // Helpers for induction. The counts match the pointers, with the head word
+  // counted as read by the pointer and as held by the counts.
+  wire [HIT_AW:0] hit_loaded;
+  wire [ MK_AW:0] mk_loaded;
+  wire            hit_ptr_ok;
+  wire            mk_ptr_ok;
+  wire            mk_before_ok;
+
+  assign hit_loaded   = hit_out_reg[HIT_AW:0] + {{HIT_AW{1'b0}}, m_hit_valid};
+  assign mk_loaded    = mk_out_reg[MK_AW:0] + {{MK_AW{1'b0}}, m_mk_valid};
+  assign hit_ptr_ok   = (hit_in_reg[HIT_AW:0] == hit_wr_ptr) & (hit_loaded == hit_rd_ptr);
+  assign mk_ptr_ok    = (mk_in_reg[MK_AW:0] == mk_wr_ptr) & (mk_loaded == mk_rd_ptr);
+  assign mk_before_ok = ~mk_follow | (mk_before_reg <= hit_held);
+
 `ifdef FORMAL
   always @(posedge clk_per) begin
     if (!in_reset) begin
@@ -107,6 +295,21 @@ module lroc_eoc_chk (
     if (!rst_any_bx) begin
       assert (!(s_hit_valid && s_hit_ready) || (hit_level < HIT_DEPTH));
       assert (!(s_mk_valid && s_mk_ready) || (mk_level < MK_DEPTH));
+    end
+  end
+
+  always @* begin
+    if (!in_reset) begin
+      f_hit_order : assert (hit_order_ok);
+      f_hit_count : assert (hit_count_ok);
+      f_hit_offer : assert (hit_offer_ok);
+      f_mk_order : assert (mk_order_ok);
+      f_mk_count : assert (mk_count_ok);
+      f_mk_offer : assert (mk_offer_ok);
+      f_mk_after : assert (mk_after_ok);
+      f_hit_ptr : assert (hit_ptr_ok);
+      f_mk_ptr : assert (mk_ptr_ok);
+      f_mk_before : assert (mk_before_ok);
     end
   end
 `else
@@ -142,6 +345,46 @@ module lroc_eoc_chk (
   assert property (@(posedge clk_bx) disable iff (bx_check_off)
       !(s_mk_valid && s_mk_ready) || (mk_level < MK_DEPTH))
   else $error("marker accepted by a full queue");
+
+  a_hit_order :
+  assert property (@(posedge clk_per) disable iff (per_check_off) hit_order_ok)
+  else $error("hit word offered out of order or changed");
+
+  a_hit_count :
+  assert property (@(posedge clk_per) disable iff (per_check_off) hit_count_ok)
+  else $error("more hit words read than written, or more held than fit");
+
+  a_hit_offer :
+  assert property (@(posedge clk_per) disable iff (per_check_off) hit_offer_ok)
+  else $error("held hit word not offered for two cycles");
+
+  a_mk_order :
+  assert property (@(posedge clk_per) disable iff (per_check_off) mk_order_ok)
+  else $error("marker offered out of order or changed");
+
+  a_mk_count :
+  assert property (@(posedge clk_per) disable iff (per_check_off) mk_count_ok)
+  else $error("more markers read than written, or more held than fit");
+
+  a_mk_offer :
+  assert property (@(posedge clk_per) disable iff (per_check_off) mk_offer_ok)
+  else $error("held marker not offered for two cycles");
+
+  a_mk_after :
+  assert property (@(posedge clk_per) disable iff (per_check_off) mk_after_ok)
+  else $error("marker offered while a hit written before it is not");
+
+  a_hit_ptr :
+  assert property (@(posedge clk_per) disable iff (per_check_off) hit_ptr_ok)
+  else $error("hit counts differ from the FIFO pointers");
+
+  a_mk_ptr :
+  assert property (@(posedge clk_per) disable iff (per_check_off) mk_ptr_ok)
+  else $error("marker counts differ from the queue pointers");
+
+  a_mk_before :
+  assert property (@(posedge clk_per) disable iff (per_check_off) mk_before_ok)
+  else $error("tracked marker waits for more hits than are held");
 `endif
 
 endmodule
@@ -156,8 +399,10 @@ bind lroc_eoc lroc_eoc_chk u_eoc_chk (
     .mk_wr_ptr  (mk_wr_ptr_reg),
     .mk_rd_ptr  (mk_rd_ptr_reg),
     .s_hit_valid(s_hit_valid),
+    .s_hit_data (s_hit_data),
     .s_hit_ready(s_hit_ready),
     .s_mk_valid (s_mk_valid),
+    .s_mk_data  (s_mk_data),
     .s_mk_ready (s_mk_ready),
     .m_hit_valid(m_hit_valid),
     .m_hit_data (m_hit_data),
