@@ -10,8 +10,12 @@ module lroc_eoc_chk (
     input wire                        rst_any_per,
     input wire [  `LROC_EOC_HIT_AW:0] hit_wr_ptr,
     input wire [  `LROC_EOC_HIT_AW:0] hit_rd_ptr,
+    input wire [  `LROC_EOC_HIT_AW:0] hit_rd_seen,
     input wire [   `LROC_EOC_MK_AW:0] mk_wr_ptr,
     input wire [   `LROC_EOC_MK_AW:0] mk_rd_ptr,
+    input wire [   `LROC_EOC_MK_AW:0] mk_rd_seen,
+    input wire [`LROC_HIT_WORD_W-1:0] hit_mem    [`LROC_EOC_HIT_DEPTH],
+    input wire [  `LROC_MARKER_W-1:0] mk_mem     [ `LROC_EOC_MK_DEPTH],
     input wire                        s_hit_valid,
     input wire [`LROC_HIT_WORD_W-1:0] s_hit_data,
     input wire                        s_hit_ready,
@@ -279,6 +283,26 @@ module lroc_eoc_chk (
   assign mk_ptr_ok    = (mk_in_reg[MK_AW:0] == mk_wr_ptr) & (mk_loaded == mk_rd_ptr);
   assign mk_before_ok = ~mk_follow | (mk_before_reg <= hit_held);
 
+  // a tracked word not yet in the head register stays in its RAM slot
+  wire hit_slot_ok;
+  wire mk_slot_ok;
+
+  assign hit_slot_ok = ~hit_follow | (hit_at_head & m_hit_valid) |
+      (hit_mem[hit_pos_reg[HIT_AW-1:0]] == hit_word_reg);
+  assign mk_slot_ok = ~mk_follow | (mk_at_head & m_mk_valid) |
+      (mk_mem[mk_pos_reg[MK_AW-1:0]] == mk_word_reg);
+
+  // the captured read pointer lags the read pointer, never the write pointer
+  wire [HIT_AW:0] hit_lag;
+  wire [ MK_AW:0] mk_lag;
+  wire            hit_seen_ok;
+  wire            mk_seen_ok;
+
+  assign hit_lag     = hit_wr_ptr - hit_rd_seen;
+  assign mk_lag      = mk_wr_ptr - mk_rd_seen;
+  assign hit_seen_ok = (hit_lag <= HIT_DEPTH) & ((hit_rd_ptr - hit_rd_seen) <= hit_lag);
+  assign mk_seen_ok  = (mk_lag <= MK_DEPTH) & ((mk_rd_ptr - mk_rd_seen) <= mk_lag);
+
 `ifdef FORMAL
   always @(posedge clk_per) begin
     if (!in_reset) begin
@@ -310,6 +334,10 @@ module lroc_eoc_chk (
       f_hit_ptr : assert (hit_ptr_ok);
       f_mk_ptr : assert (mk_ptr_ok);
       f_mk_before : assert (mk_before_ok);
+      f_hit_seen : assert (hit_seen_ok);
+      f_mk_seen : assert (mk_seen_ok);
+      f_hit_slot : assert (hit_slot_ok);
+      f_mk_slot : assert (mk_slot_ok);
     end
   end
 `else
@@ -385,6 +413,22 @@ module lroc_eoc_chk (
   a_mk_before :
   assert property (@(posedge clk_per) disable iff (per_check_off) mk_before_ok)
   else $error("tracked marker waits for more hits than are held");
+
+  a_hit_seen :
+  assert property (@(posedge clk_per) disable iff (per_check_off) hit_seen_ok)
+  else $error("captured hit read pointer outside the FIFO");
+
+  a_mk_seen :
+  assert property (@(posedge clk_per) disable iff (per_check_off) mk_seen_ok)
+  else $error("captured marker read pointer outside the queue");
+
+  a_hit_slot :
+  assert property (@(posedge clk_per) disable iff (per_check_off) hit_slot_ok)
+  else $error("tracked hit word changed in the RAM");
+
+  a_mk_slot :
+  assert property (@(posedge clk_per) disable iff (per_check_off) mk_slot_ok)
+  else $error("tracked marker changed in the RAM");
 `endif
 
 endmodule
@@ -396,8 +440,12 @@ bind lroc_eoc lroc_eoc_chk u_eoc_chk (
     .rst_any_per(rst_any_per),
     .hit_wr_ptr (hit_wr_ptr_reg),
     .hit_rd_ptr (hit_rd_ptr_reg),
+    .hit_rd_seen(hit_rd_seen_reg),
     .mk_wr_ptr  (mk_wr_ptr_reg),
     .mk_rd_ptr  (mk_rd_ptr_reg),
+    .mk_rd_seen (mk_rd_seen_reg),
+    .hit_mem    (u_hit_ram.mem_reg),
+    .mk_mem     (u_mk_ram.mem_reg),
     .s_hit_valid(s_hit_valid),
     .s_hit_data (s_hit_data),
     .s_hit_ready(s_hit_ready),
