@@ -13,8 +13,8 @@ read_slang -D FORMAL -D LROC_EOC_HIT_DEPTH=4 -D LROC_EOC_HIT_AW=2 -D LROC_EOC_MK
 prep -top lroc_eoc_ftop
 
 # this proof's assertions only
-select -set keep c:*f_hit_order c:*f_hit_count c:*f_hit_offer c:*f_mk_order c:*f_mk_count c:*f_mk_offer c:*f_mk_after c:*f_hit_ptr c:*f_mk_ptr c:*f_mk_before c:*f_hit_seen c:*f_mk_seen c:*f_hit_slot c:*f_mk_slot %u %u %u %u %u %u %u %u %u %u %u %u %u
-select -assert-count 14 @keep
+select -set keep c:*f_hit_order c:*f_hit_count c:*f_hit_offer c:*f_mk_order c:*f_mk_count c:*f_mk_offer c:*f_mk_after c:*f_hit_ptr c:*f_mk_ptr c:*f_mk_before c:*f_hit_seen c:*f_mk_seen c:*f_hit_slot c:*f_mk_slot c:*f_hit_place c:*f_mk_place %u %u %u %u %u %u %u %u %u %u %u %u %u %u %u
+select -assert-count 16 @keep
 chformal -assert -remove t:$check t:$assert %u @keep %d
 
 [files]

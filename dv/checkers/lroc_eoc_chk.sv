@@ -284,8 +284,15 @@ module lroc_eoc_chk (
   assign mk_before_ok = ~mk_follow | (mk_before_reg <= hit_held);
 
   // a tracked word not yet in the head register stays in its RAM slot
+  wire hit_place_ok;
+  wire mk_place_ok;
   wire hit_slot_ok;
   wire mk_slot_ok;
+
+  assign hit_place_ok = ~hit_follow |
+      (((hit_pos_reg - hit_out_reg) == hit_ahead_reg) & (hit_ahead_reg < hit_held));
+  assign mk_place_ok = ~mk_follow |
+      (((mk_pos_reg - mk_out_reg) == mk_ahead_reg) & (mk_ahead_reg < mk_held));
 
   assign hit_slot_ok = ~hit_follow | (hit_at_head & m_hit_valid) |
       (hit_mem[hit_pos_reg[HIT_AW-1:0]] == hit_word_reg);
@@ -336,6 +343,8 @@ module lroc_eoc_chk (
       f_mk_before : assert (mk_before_ok);
       f_hit_seen : assert (hit_seen_ok);
       f_mk_seen : assert (mk_seen_ok);
+      f_hit_place : assert (hit_place_ok);
+      f_mk_place : assert (mk_place_ok);
       f_hit_slot : assert (hit_slot_ok);
       f_mk_slot : assert (mk_slot_ok);
     end
@@ -421,6 +430,14 @@ module lroc_eoc_chk (
   a_mk_seen :
   assert property (@(posedge clk_per) disable iff (per_check_off) mk_seen_ok)
   else $error("captured marker read pointer outside the queue");
+
+  a_hit_place :
+  assert property (@(posedge clk_per) disable iff (per_check_off) hit_place_ok)
+  else $error("tracked hit word out of place in the counts");
+
+  a_mk_place :
+  assert property (@(posedge clk_per) disable iff (per_check_off) mk_place_ok)
+  else $error("tracked marker out of place in the counts");
 
   a_hit_slot :
   assert property (@(posedge clk_per) disable iff (per_check_off) hit_slot_ok)
