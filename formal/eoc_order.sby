@@ -3,10 +3,11 @@
 # =============================================================================
 [options]
 mode prove
+depth 8
 multiclock on
 
 [engines]
-abc pdr
+smtbmc yices
 
 [script]
 read_slang -D FORMAL -D LROC_EOC_HIT_DEPTH=4 -D LROC_EOC_HIT_AW=2 -D LROC_EOC_MK_DEPTH=2 -D LROC_EOC_MK_AW=1 -I rtl rtl/lib/lroc_ram.v rtl/lroc_eoc.v dv/checkers/lroc_eoc_chk.sv formal/lroc_eoc_ftop.sv --top lroc_eoc_ftop

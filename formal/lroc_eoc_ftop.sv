@@ -3,18 +3,16 @@
 // =============================================================================
 `include "lroc_defs.vh"
 
-module lroc_eoc_ftop #(
-    parameter FREE_W = 2
-) (
-    (* gclk *) input wire              gclk,
-               input wire              bx_pick,
-               input wire              rst_in,
-               input wire              s_hit_valid,
-               input wire [FREE_W-1:0] s_hit_bits,
-               input wire              s_mk_valid,
-               input wire [FREE_W-1:0] s_mk_bits,
-               input wire              m_hit_ready,
-               input wire              m_mk_ready
+module lroc_eoc_ftop (
+    (* gclk *) input wire                        gclk,
+               input wire                        bx_pick,
+               input wire                        rst_in,
+               input wire                        s_hit_valid,
+               input wire [`LROC_HIT_WORD_W-1:0] s_hit_data,
+               input wire                        s_mk_valid,
+               input wire [  `LROC_MARKER_W-1:0] s_mk_data,
+               input wire                        m_hit_ready,
+               input wire                        m_mk_ready
 );
 
   // ---------------------------------------------------------------------------
@@ -38,9 +36,6 @@ module lroc_eoc_ftop #(
   // ---------------------------------------------------------------------------
   // FIFO
   // ---------------------------------------------------------------------------
-  // The FIFO moves every data bit in the same way, so only the low bits of
-  // each word are left free and the rest are tied to zero. Two free bits let
-  // the tracked word differ from every other word.
   wire                        s_hit_ready;
   wire                        s_mk_ready;
   wire                        m_hit_valid;
@@ -54,10 +49,10 @@ module lroc_eoc_ftop #(
       .rst_any_bx (rst_reg),
       .rst_any_per(rst_reg),
       .s_hit_valid(s_hit_valid),
-      .s_hit_data ({{(`LROC_HIT_WORD_W - FREE_W) {1'b0}}, s_hit_bits}),
+      .s_hit_data (s_hit_data),
       .s_hit_ready(s_hit_ready),
       .s_mk_valid (s_mk_valid),
-      .s_mk_data  ({{(`LROC_MARKER_W - FREE_W) {1'b0}}, s_mk_bits}),
+      .s_mk_data  (s_mk_data),
       .s_mk_ready (s_mk_ready),
       .m_hit_valid(m_hit_valid),
       .m_hit_data (m_hit_data),

@@ -283,20 +283,30 @@ module lroc_eoc_chk (
   assign mk_ptr_ok    = (mk_in_reg[MK_AW:0] == mk_wr_ptr) & (mk_loaded == mk_rd_ptr);
   assign mk_before_ok = ~mk_follow | (mk_before_reg <= hit_held);
 
-  // a tracked word not yet in the head register stays in its RAM slot
+  // A tracked word not yet in the head register stays in its RAM slot. Until
+  // the read side takes it over, the word is the last one written.
+  wire hit_taking;
+  wire mk_taking;
   wire hit_place_ok;
   wire mk_place_ok;
   wire hit_slot_ok;
   wire mk_slot_ok;
 
-  assign hit_place_ok = ~hit_follow |
-      (((hit_pos_reg - hit_out_reg) == hit_ahead_reg) & (hit_ahead_reg < hit_held));
-  assign mk_place_ok = ~mk_follow |
-      (((mk_pos_reg - mk_out_reg) == mk_ahead_reg) & (mk_ahead_reg < mk_held));
-
-  assign hit_slot_ok = ~hit_follow | (hit_at_head & m_hit_valid) |
+  assign hit_taking = hit_track_reg & (hit_seen_reg != hit_flip_reg);
+  assign mk_taking = mk_track_reg & (mk_seen_reg != mk_flip_reg);
+  assign hit_place_ok = (hit_track_reg | (hit_seen_reg == hit_flip_reg)) &
+      (~hit_taking | (((hit_in_reg - hit_pos_reg) == HIT_CNT_ONE) &
+      ((hit_pos_reg - hit_out_reg) < hit_held) &
+      ~(m_hit_valid & (hit_pos_reg == hit_out_reg)))) &
+      (~hit_follow | (((hit_pos_reg - hit_out_reg) == hit_ahead_reg) & (hit_ahead_reg < hit_held)));
+  assign mk_place_ok = (mk_track_reg | (mk_seen_reg == mk_flip_reg)) &
+      (~mk_taking | (((mk_in_reg - mk_pos_reg) == MK_CNT_ONE) &
+      ((mk_pos_reg - mk_out_reg) < mk_held) & ~(m_mk_valid & (mk_pos_reg == mk_out_reg)) &
+      (mk_hits_reg == hit_in_reg))) &
+      (~mk_follow | (((mk_pos_reg - mk_out_reg) == mk_ahead_reg) & (mk_ahead_reg < mk_held)));
+  assign hit_slot_ok = ~(hit_taking | hit_follow) | (hit_at_head & m_hit_valid) |
       (hit_mem[hit_pos_reg[HIT_AW-1:0]] == hit_word_reg);
-  assign mk_slot_ok = ~mk_follow | (mk_at_head & m_mk_valid) |
+  assign mk_slot_ok = ~(mk_taking | mk_follow) | (mk_at_head & m_mk_valid) |
       (mk_mem[mk_pos_reg[MK_AW-1:0]] == mk_word_reg);
 
   // the captured read pointer lags the read pointer, never the write pointer
