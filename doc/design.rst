@@ -205,6 +205,20 @@ once per drain and column, from the second crossing after the drain was written,
 drain on a matrix reset. The builder model ends or caps only an event that it has taken. Both models
 may wait for ever, except in the read bound.
 
+The end-of-column proof runs on ``lroc_eoc`` inside ``formal/lroc_eoc_ftop.sv`` with four hit words
+and two markers (``LROC_EOC_HIT_DEPTH`` and ``LROC_EOC_MK_DEPTH``), with ``multiclock on``. The
+wrapper toggles ``clk_per`` on every global step and raises ``clk_bx`` with any choice of ``clk_per``
+rising edges, so every clock ratio and an uneven crossing are covered. Both resets come from one
+``clk_bx`` flop, as in ``lroc_rst``, and are asserted in the first crossing. The other inputs are
+free, including every bit of the hit words and markers. The checker counts the words written and
+read, and follows one freely chosen hit word and one marker by data and by the number of words ahead
+of it. A word that is lost, repeated, added or moved out of order therefore shows at a tracked word
+or in the counts. The tracked marker also records the hits written up to its own crossing, and the
+checker requires the hit head to be offered while any of them is left and the marker is offered.
+Induction needs ten helper assertions, which tie the counts to the pointers, keep the captured read
+pointers between the read and write pointers, and keep each tracked word in its RAM slot until it
+reaches the head register.
+
 A proof may carry a helper assertion of its unit when induction needs one, and the helper is proved
 with it.
 
@@ -257,6 +271,12 @@ leave them reachable.
    (``f_busy_rule``, ``f_busy_edge``)
 8  Requested slot read within 8         read_bound     ``lroc_trig``, 2 slots,   abc pdr          Undecided,
    crossings (``f_read_bound``)                        1 column                                   stopped after 1,500 s
+9  End-of-column words leave in order,  eoc_order      ``lroc_eoc``, 4 hit       smtbmc yices,    Proved (2 s)
+   once, markers behind their hits                     words, 2 markers          k-induction 8
+   (``f_hit_order``, ``f_hit_count``,
+   ``f_hit_offer``, ``f_mk_order``,
+   ``f_mk_count``, ``f_mk_offer``,
+   ``f_mk_after``)
 -- Region cases reached                 region_reach   as 1                      smtbmc yices,    All 5 reached
                                                                                  cover 12
 -- Trigger-table cases reached          trig_reach     as 4                      smtbmc bitwuzla, All 5 reached
@@ -270,3 +290,12 @@ The read bound was left undecided by the property-directed engine, so it fails `
 concurrent forms of all eight properties passed in the top-level tests that were run with the
 trigger-table checker bound (the three two-column tests, ``top_smoke`` and ``top_reset_matrix``), and
 in the region and core-column tests.
+
+The end-of-column proof also passed once at 16 hit words and 8 markers, in 10 s. The concurrent forms
+of its properties and helpers passed in the five core-column tests (``make test
+TEST_FILTER='^ccol_sim'``). In those tests two faults planted in a copy of ``lroc_eoc`` were each
+reported by them, a flipped head data bit by ``a_hit_order`` in ``ccol_sim_random`` and a marker read
+pointer that steps by two by ``a_mk_count``, ``a_mk_ptr`` and ``a_mk_offer`` in
+``ccol_sim_markers``. The same two kinds of fault on the hit FIFO, run against the proof, left it
+undecided and the induction step failing, and a captured read pointer one ahead failed
+``f_hit_seen`` at step 5.
