@@ -215,7 +215,7 @@ read, and follows one freely chosen hit word and one marker by data and by the n
 of it. A word that is lost, repeated, added or moved out of order therefore shows at a tracked word
 or in the counts. The tracked marker also records the hits written up to its own crossing, and the
 checker requires the hit head to be offered while any of them is left and the marker is offered.
-Induction needs ten helper assertions, which tie the counts to the pointers, keep the captured read
+Induction needs nine helper assertions, which tie the counts to the pointers, keep the captured read
 pointers between the read and write pointers, and keep each tracked word in its RAM slot until it
 reaches the head register.
 
