@@ -257,12 +257,18 @@ module lroc_tb;
     else upset_copies(upset);
   endtask
 
-  // The core column is a separately built block in Verilator, which allows
-  // no reference into it, so the stamp upset runs in the simulator only.
+  // The core column is a separately built block in Verilator's hierarchical
+  // build, which allows no reference into it, so the stamp upset runs in the
+  // simulator and in flat Verilator builds (LROC_TB_FLAT) only.
+`ifdef VERILATOR
+`ifndef LROC_TB_FLAT
+`define LROC_TB_NO_STAMP_UPSET
+`endif
+`endif
   task automatic upset_stamp(lroc_upset upset);
     if (lroc_geom::region(upset.pixel) != lroc_geom::region_of(1, 40, 2))
       lroc_report::error($sformatf("testbench upsets only the stamp of region %s", STAMP_PATH));
-`ifdef VERILATOR
+`ifdef LROC_TB_NO_STAMP_UPSET
     lroc_report::error("stamp upsets need the event-driven simulator");
 `else
     stamp_value = dut.g_col[1].u_ccol.g_rrow[40].g_rcol[2].u_region.u_rbuf.stamp_reg + upset.delta;
@@ -271,6 +277,7 @@ module lroc_tb;
     release dut.g_col[1].u_ccol.g_rrow[40].g_rcol[2].u_region.u_rbuf.stamp_reg;
 `endif
   endtask
+`undef LROC_TB_NO_STAMP_UPSET
 
 `define LROC_TB_FLIP(UNIT, COPY, INDEX) \
   begin \
