@@ -288,7 +288,8 @@ module lroc_trig_chk #(
   // Check enable
   // ---------------------------------------------------------------------------
   // Registers start at random values, so the checks start one cycle after the
-  // first reset. The disable condition is read after the edge's own updates,
+  // first reset. The slot-step and read checks also cover the first cycle
+  // after a reset and are held off only until the first reset. The disable condition is read after the edge's own updates,
   // which is why the flag is delayed once more. The flags take an initial
   // value so that they are clear before the first edge.
   /* verilator lint_off PROCASSINIT */
@@ -353,11 +354,12 @@ module lroc_trig_chk #(
   else $error("slot left Free without a trigger");
 
   a_slot_step :
-  assert property (@(posedge clk_per) disable iff (rst_per) &step_ok)
+  assert property (@(posedge clk_per) disable iff (rst_per | ~reset_seen) &step_ok)
   else $error("slot took a step that the slot states do not allow");
 
   a_read_bound :
-  assert property (@(posedge clk_per) disable iff (rst_per) !env_ok_reg || (&wait_ok))
+  assert property (@(posedge clk_per) disable iff (rst_per | ~reset_seen)
+      !env_ok_reg || (&wait_ok))
   else $error("Requested slot not read within the bound");
 
   a_cw_hold :
@@ -387,6 +389,25 @@ module lroc_trig_chk #(
   a_cmd_phase :
   assert property (@(posedge clk_per) disable iff (check_off) cmd_ok)
   else $error("command pulse outside the command phase");
+
+  // ---------------------------------------------------------------------------
+  // Cover points
+  // ---------------------------------------------------------------------------
+  c_busy_last_slot :
+  cover property (@(posedge clk_per) disable iff (check_off)
+      busy && ($countones(free_vec) == 1));
+
+  c_tag_wrap :
+  cover property (@(posedge clk_per) disable iff (check_off) s_trig_valid && (&s_trig_tag));
+
+  c_clear_in_flight :
+  cover property (@(posedge clk_per) disable iff (check_off) clear && !(&free_vec));
+
+  c_ecr_in_flight :
+  cover property (@(posedge clk_per) disable iff (check_off) ecr && !(&free_vec));
+
+  c_cap_drop :
+  cover property (@(posedge clk_per) disable iff (check_off) s_cap_drop);
 `endif
 
 endmodule
