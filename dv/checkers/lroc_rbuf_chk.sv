@@ -4,33 +4,34 @@
 `include "lroc_defs.vh"
 
 module lroc_rbuf_chk (
-    input logic                                        clk_bx,
-    input logic                                        rst,
-    input logic                                        flush,
-    input logic                                        masked,
-    input logic [                   `LROC_STAMP_W-1:0] latency_eff,
-    input logic                                        tb_valid,
-    input logic [                     `LROC_TAG_W-1:0] tb_tag,
-    input logic [                  `LROC_OFFSET_W-1:0] tb_offset,
-    input logic [                                 2:0] op,
-    input logic [                     `LROC_TAG_W-1:0] op_tag,
-    input logic                                        stamp_valid_reg,
-    input logic [                   `LROC_STAMP_W-1:0] stamp_reg,
-    input logic [                     `LROC_MAP_W-1:0] hit_map,
-    input logic [            `LROC_PIX_PER_REGION-1:0] tot_we,
-    input logic [`LROC_PIX_PER_REGION*`LROC_TOT_W-1:0] tot_value,
-    input logic [                   `LROC_ENTRIES-1:0] hit_reg,
-    input logic [                   `LROC_ENTRIES-1:0] tagged_reg,
-    input logic [                   `LROC_ENTRIES-1:0] free_view,
-    input logic [                   `LROC_STAMP_W-1:0] key_reg        [       `LROC_ENTRIES],
-    input logic [       `LROC_ENTRIES*`LROC_TOT_W-1:0] tot_reg        [`LROC_PIX_PER_REGION],
-    input logic                                        drain_active,
-    input logic [                     `LROC_TAG_W-1:0] drain_tag,
-    input logic                                        drain_req,
-    input logic                                        drain_grant,
-    input logic [                  `LROC_RECORD_W-1:0] drain_record,
-    input logic [                    `LROC_LOSS_W-1:0] loss,
-    input logic [                    `LROC_LOSS_W-1:0] dropped
+    input logic                                          clk_bx,
+    input logic                                          rst,
+    input logic                                          flush,
+    input logic                                          masked,
+    input logic [                     `LROC_STAMP_W-1:0] latency_eff,
+    input logic                                          tb_valid,
+    input logic [                       `LROC_TAG_W-1:0] tb_tag,
+    input logic [                    `LROC_OFFSET_W-1:0] tb_offset,
+    input logic [                                   2:0] op,
+    input logic [                       `LROC_TAG_W-1:0] op_tag,
+    input logic                                          stamp_valid_reg,
+    input logic [                     `LROC_STAMP_W-1:0] stamp_reg,
+    input logic [                       `LROC_MAP_W-1:0] hit_map,
+    input logic [              `LROC_PIX_PER_REGION-1:0] tot_we,
+    input logic [  `LROC_PIX_PER_REGION*`LROC_TOT_W-1:0] tot_value,
+    input logic [`LROC_PIX_PER_REGION*`LROC_ENTRY_W-1:0] tot_entry,
+    input logic [                     `LROC_ENTRIES-1:0] hit_reg,
+    input logic [                     `LROC_ENTRIES-1:0] tagged_reg,
+    input logic [                     `LROC_ENTRIES-1:0] free_view,
+    input logic [                     `LROC_STAMP_W-1:0] key_reg        [       `LROC_ENTRIES],
+    input logic [         `LROC_ENTRIES*`LROC_TOT_W-1:0] tot_reg        [`LROC_PIX_PER_REGION],
+    input logic                                          drain_active,
+    input logic [                       `LROC_TAG_W-1:0] drain_tag,
+    input logic                                          drain_req,
+    input logic                                          drain_grant,
+    input logic [                    `LROC_RECORD_W-1:0] drain_record,
+    input logic [                      `LROC_LOSS_W-1:0] loss,
+    input logic [                      `LROC_LOSS_W-1:0] dropped
 );
 
   localparam int ENTRIES = `LROC_ENTRIES;
@@ -279,6 +280,41 @@ module lroc_rbuf_chk (
     end
   end
 
+  // ---------------------------------------------------------------------------
+  // Cover points
+  // ---------------------------------------------------------------------------
+  // A ToT that ends after its entry stopped being Hit is the case of a count
+  // still running when the entry expires.
+  logic [PIXELS-1:0] tot_late;
+
+  always_comb begin
+    for (int p = 0; p < PIXELS; p++) begin
+      int entry;
+      entry = int'(tot_entry[p*`LROC_ENTRY_W+:`LROC_ENTRY_W]);
+      tot_late[p] = tot_we[p] && (entry < ENTRIES) && !hit_vec[entry];
+    end
+  end
+
+  c_expiry_five_tagged :
+  cover property (@(posedge clk_bx) disable iff (check_off)
+      (|window_vec) && (tagged_count == COUNT_W'(ENTRIES - 1)));
+
+  c_tot_after_expiry :
+  cover property (@(posedge clk_bx) disable iff (check_off) |tot_late);
+
+  c_buffer_full :
+  cover property (@(posedge clk_bx) disable iff (check_off)
+      hit_count + tagged_count == COUNT_W'(ENTRIES));
+
+  c_hit_lost :
+  cover property (@(posedge clk_bx) disable iff (check_off) loss != '0);
+
+  c_tagged_dropped :
+  cover property (@(posedge clk_bx) disable iff (check_off) dropped != '0);
+
+  c_drain_grant :
+  cover property (@(posedge clk_bx) disable iff (check_off) |grant_vec);
+
 `else
   // ---------------------------------------------------------------------------
   // Immediate forms for the proof
@@ -427,6 +463,7 @@ bind lroc_rbuf lroc_rbuf_chk u_rbuf_chk (
     .hit_map        (hit_map),
     .tot_we         (tot_we),
     .tot_value      (tot_value),
+    .tot_entry      (tot_entry),
     .hit_reg        (hit_reg),
     .tagged_reg     (tagged_reg),
     .free_view      (free_vec),
