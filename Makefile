@@ -33,6 +33,7 @@ FORMAT_FILES   = $(wildcard rtl/*.v rtl/lib/*.v)
 
 include tools/tools.mk
 include dv/mutants/mutants.mk
+include dv/coverage/coverage.mk
 
 export NPROC
 
