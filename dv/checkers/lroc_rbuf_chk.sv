@@ -283,15 +283,15 @@ module lroc_rbuf_chk (
   // ---------------------------------------------------------------------------
   // Cover points
   // ---------------------------------------------------------------------------
-  // A ToT that ends after its entry stopped being Hit is the case of a count
-  // still running when the entry expires.
-  logic [PIXELS-1:0] tot_late;
+  // A pixel counter that still runs in the crossing its entry expires
+  logic [PIXELS-1:0] tot_running;
 
   always_comb begin
     for (int p = 0; p < PIXELS; p++) begin
       int entry;
       entry = int'(tot_entry[p*`LROC_ENTRY_W+:`LROC_ENTRY_W]);
-      tot_late[p] = tot_we[p] && (entry < ENTRIES) && !hit_vec[entry];
+      tot_running[p] = (tot_value[p*TOT_W+:TOT_W] != '0) && !tot_we[p] && (entry < ENTRIES) &&
+          expire_vec[entry];
     end
   end
 
@@ -299,8 +299,8 @@ module lroc_rbuf_chk (
   cover property (@(posedge clk_bx) disable iff (check_off)
       (|window_vec) && (tagged_count == COUNT_W'(ENTRIES - 1)));
 
-  c_tot_after_expiry :
-  cover property (@(posedge clk_bx) disable iff (check_off) |tot_late);
+  c_tot_at_expiry :
+  cover property (@(posedge clk_bx) disable iff (check_off) |tot_running);
 
   c_buffer_full :
   cover property (@(posedge clk_bx) disable iff (check_off)

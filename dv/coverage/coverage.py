@@ -189,13 +189,15 @@ def percent(hit, total):
 
 def report(merged, out):
     rules = read_exclusions()
-    files = collections.defaultdict(lambda: dict(lines={}, branches=[]))
+    files = collections.defaultdict(lambda: dict(lines={}, branches={}))
+    seen = set()
     user = []
     for point in read_points(merged):
         page = point.get("page", "")
         if page.startswith("v_user"):
             user.append(point)
             continue
+        seen.add(point.get("f"))
         if not point.get("f", "").startswith("rtl/") or excluded(point, rules):
             continue
         entry = files[point["f"]]
@@ -203,11 +205,12 @@ def report(merged, out):
         for number in span:
             entry["lines"][number] = max(entry["lines"].get(number, 0), point["count"])
         if point.get("o") != "block":
-            entry["branches"].append((int(point["l"]), point.get("o", ""), point["count"]))
+            arm = (int(point["l"]), point.get("n", ""), point.get("o", ""))
+            entry["branches"][arm] = max(entry["branches"].get(arm, 0), point["count"])
 
     status = 0
     for rule in rules:
-        if not rule["used"]:
+        if not rule["used"] and rule["file"] in seen:
             print(f"coverage: {rule['where']}: exclusion matches no coverage point")
             status = 1
 
@@ -218,14 +221,15 @@ def report(merged, out):
     for name in sorted(files):
         entry = files[name]
         line_hit = sum(1 for count in entry["lines"].values() if count)
-        branch_hit = sum(1 for branch in entry["branches"] if branch[2])
+        branch_hit = sum(1 for count in entry["branches"].values() if count)
         figures = [line_hit, len(entry["lines"]), branch_hit, len(entry["branches"])]
         totals = [a + b for a, b in zip(totals, figures)]
         table.append(f"{name:<28} {line_hit:>5}/{len(entry['lines']):<5} "
                      f"{percent(*figures[:2]):>7.1f} {branch_hit:>5}/{len(entry['branches']):<5} "
                      f"{percent(*figures[2:]):>9.1f}")
         lines = sorted(number for number, count in entry["lines"].items() if not count)
-        branches = sorted(f"{line} {kind}" for line, kind, count in entry["branches"] if not count)
+        branches = [f"{line} {kind}" for (line, _, kind), count in sorted(entry["branches"].items())
+                    if not count]
         if lines or branches:
             missed.append(f"{name}\n  lines:    {' '.join(map(str, lines)) or '-'}\n"
                           f"  branches: {', '.join(branches) or '-'}")
@@ -237,7 +241,7 @@ def report(merged, out):
     hits = collections.defaultdict(int)
     benches = collections.defaultdict(set)
     for point in user:
-        name = point["page"].split("/", 1)[1] + "." + point.get("o", "")
+        name = re.sub(r"__.*", "", point["page"].split("/", 1)[1]) + "." + point.get("o", "")
         hits[name] += point["count"]
         if point["count"]:
             benches[name].add(point.get("h", "").split(".", 1)[0])
