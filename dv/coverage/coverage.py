@@ -89,17 +89,17 @@ class Cores:
 
 def build(model, folder, cores, jobs):
     top, flist, args = model
-    log = open(os.path.join(folder, "build.log"), "w")
     steps = [(1, VERILATOR + ["--output-groups", str(jobs), "--top-module", top, "--Mdir", folder,
                               "-f", flist, *args]),
              (jobs, ["make", "-C", folder, "-f", f"V{top}.mk", "-s", "-j", str(jobs), *MAKE_OPTS])]
-    for count, command in steps:
-        cores.take(count)
-        try:
-            if subprocess.run(command, stdout=log, stderr=subprocess.STDOUT).returncode:
-                return False
-        finally:
-            cores.give(count)
+    with open(os.path.join(folder, "build.log"), "w") as log:
+        for count, command in steps:
+            cores.take(count)
+            try:
+                if subprocess.run(command, stdout=log, stderr=subprocess.STDOUT).returncode:
+                    return False
+            finally:
+                cores.give(count)
     return True
 
 
