@@ -270,3 +270,102 @@ The read bound was left undecided by the property-directed engine, so it fails `
 concurrent forms of all eight properties passed in the top-level tests that were run with the
 trigger-table checker bound (the three two-column tests, ``top_smoke`` and ``top_reset_matrix``), and
 in the region and core-column tests.
+
+6 Coverage
+==========
+
+6.1 Measurement
+---------------
+
+``make coverage`` measures line and branch coverage of ``rtl/`` in Verilator, outside CI. It builds
+four models with line and user coverage: the region, core-column and trigger-table testbenches, and a
+flat two-column model of the top-level testbench (``-GN_COL=2``) with the checkers of
+``tb_matrix.f``. The unit tests of ``dv/tests.list`` run as listed. The two-column tests of the
+simulator run on the two-column model, except five of the six seeds of the random readout test, which
+added no line or branch in a run with all of them. The coverage files of the tests are merged with
+``verilator_coverage``, and the figures are given per RTL file and in total.
+
+A line is counted when a statement in a procedural block or an arm of a condition covers it.
+Continuous assignments without a condition carry no point in Verilator. Every arm of an ``if``,
+``else if``, ``case`` item and ``?:`` is a branch, the implicit ``else`` of an ``if`` included. A
+point that several instances, parameter sets or models share is counted once, and is hit when any of
+them hit it.
+
+The target fails when line or branch coverage is below 90%, when a test fails, when a cover point is
+not hit or when an exclusion matches no point. It prints a ``FIGURE`` line with both totals and writes
+the missed lines and branches to ``build/coverage/report.txt``, with annotated sources beside it.
+
+The models are compiled without C++ optimization, which takes the two-column build from about 16 to
+4 minutes and halves its run speed. The region-buffer checker is left out of the two-column model,
+because it slows the 768 regions down about tenfold, and runs in the region and core-column tests.
+The two-column model is flat, so the stamp upsets of the desynchronization tests run in it
+(``LROC_TB_FLAT``).
+
+6.2 Results
+-----------
+
+The figures below come from one run of ``make coverage`` with 98 tests on four models. It took 30
+minutes on 3 cores of a shared machine, of which the four builds took 10.
+
+=========================== ============= ======= ============= =========
+File                        Lines         Line %  Branches      Branch %
+=========================== ============= ======= ============= =========
+``lroc_evb.v``              150 / 150     100.0   32 / 34       94.1
+``lroc_mon_cnt.v``          15 / 15       100.0   11 / 12       91.7
+the other 25 files          1,396 / 1,396 100.0   592 / 592     100.0
+Total                       1,561 / 1,561 100.0   635 / 638     99.5
+=========================== ============= ======= ============= =========
+
+The three missed branches are saturation arms of 16-bit counters, which no test runs long enough to
+fill. They are listed below.
+
+=================== ===== ====================================================================
+File                Line  Arm
+=================== ===== ====================================================================
+``lroc_evb.v``      321   Truncated count saturates when a column's dropped hits are added
+``lroc_evb.v``      327   Truncated count already at its maximum when a capped hit is dropped
+``lroc_mon_cnt.v``  64    Column loss counter saturates
+=================== ===== ====================================================================
+
+6.3 Exclusions
+--------------
+
+Each exclusion is a line of ``dv/coverage/exclusions.txt`` with the file, the line range and the
+reason. There is one.
+
+=================== ======== ==================================================================
+File                Lines    Reason
+=================== ======== ==================================================================
+``lroc_evb.v``      312-318  Foreign end-marker arm. The matrix drains one event at a time, so
+                             every end marker carries the tag being built (interface section 5.9)
+=================== ======== ==================================================================
+
+Without it, line coverage is 1,561 of 1,566 and branch coverage 635 of 639.
+
+6.4 Cover points
+----------------
+
+The cover points are concurrent ``cover property`` statements in the bound checkers. Verilator counts
+them into the coverage files, and the target reads them from there. The region-buffer points are
+reached in the region and core-column tests, and the trigger-table points in the trigger-table and
+two-column tests.
+
+============================ ============================================================== =======
+Cover point                  Case                                                           Hits
+============================ ============================================================== =======
+``c_expiry_five_tagged``     Trigger in the crossing an entry expires, other five Tagged    2
+``c_tot_at_expiry``          ToT counter still running in the crossing its entry expires    2,154
+``c_buffer_full``            All six entries in use                                         68,418
+``c_hit_lost``               Region hit lost                                                7,416
+``c_tagged_dropped``         Tagged entry dropped                                           283
+``c_drain_grant``            Entry granted to the drain                                     5,953
+``c_busy_last_slot``         Busy with 63 triggers in flight                                4,757
+``c_tag_wrap``               Trigger takes tag 63, so the next tag wraps                    688
+``c_clear_in_flight``        Clear with triggers in flight                                  1,204
+``c_ecr_in_flight``          Event-counter reset with triggers in flight                    592
+``c_cap_drop``               Hit cap reached                                                8,156
+============================ ============================================================== =======
+
+The ``c_tot_at_expiry`` count comes from the region tests alone, run after the point was redefined.
+The command decoder, monitoring and event builder carry no cover points yet, so lock loss inside a
+trigger frame and a bunch-counter reset with triggers in flight are shown by their tests only.
