@@ -71,14 +71,20 @@ def select(pattern):
 # Builds and runs
 # -----------------------------------------------------------------------------
 class Cores:
-    """Counts the cores in use, so builds and runs together stay within the limit."""
+    """Counts the cores in use, so builds and runs together stay within the limit.
+
+    A waiting build goes before every waiting run, or the runs of the first
+    models would hold off the compile of the others to the end."""
 
     def __init__(self, total):
-        self.total, self.used, self.cond = total, 0, threading.Condition()
+        self.total, self.used, self.builds, self.cond = total, 0, 0, threading.Condition()
 
-    def take(self, count):
+    def take(self, count, build=False):
         with self.cond:
-            self.cond.wait_for(lambda: self.used + count <= self.total)
+            self.builds += build
+            self.cond.wait_for(lambda: self.used + count <= self.total and
+                               (build or not self.builds))
+            self.builds -= build
             self.used += count
 
     def give(self, count):
@@ -94,7 +100,7 @@ def build(model, folder, cores, jobs):
              (jobs, ["make", "-C", folder, "-f", f"V{top}.mk", "-s", "-j", str(jobs), *MAKE_OPTS])]
     with open(os.path.join(folder, "build.log"), "w") as log:
         for count, command in steps:
-            cores.take(count)
+            cores.take(count, build=True)
             try:
                 if subprocess.run(command, stdout=log, stderr=subprocess.STDOUT).returncode:
                     return False
