@@ -658,7 +658,8 @@ module lroc_trig_chk #(
   // Check enable
   // ---------------------------------------------------------------------------
   // Registers start at random values, so the checks start one cycle after the
-  // first reset. The disable condition is read after the edge's own updates,
+  // first reset. The slot-step and read checks also cover the first cycle
+  // after a reset and are held off only until the first reset. The disable condition is read after the edge's own updates,
   // which is why the flag is delayed once more. The flags take an initial
   // value so that they are clear before the first edge.
   /* verilator lint_off PROCASSINIT */
@@ -733,15 +734,16 @@ module lroc_trig_chk #(
   else $error("slot left Free without a trigger");
 
   a_slot_step :
-  assert property (@(posedge clk_per) disable iff (rst_per) &step_ok)
+  assert property (@(posedge clk_per) disable iff (rst_per | ~reset_seen) &step_ok)
   else $error("slot took a step that the slot states do not allow");
 
   a_read_bound :
-  assert property (@(posedge clk_per) disable iff (rst_per) !env_ok_reg || (&wait_ok))
+  assert property (@(posedge clk_per) disable iff (rst_per | ~reset_seen)
+      !env_ok_reg || (&wait_ok))
   else $error("Requested slot not read within the bound");
 
   a_free_bound :
-  assert property (@(posedge clk_per) disable iff (rst_per)
+  assert property (@(posedge clk_per) disable iff (rst_per | ~reset_seen)
       !env_ok_reg || !build_ok_reg || (&free_ok))
   else $error("Reading slot not freed within the bound");
 
@@ -885,16 +887,20 @@ module lroc_trig_chk #(
   wire drain_state_ok;
 
   // A read request queues its slot in phase 4 and enters the queue in phase 5.
+  wire [PTR_W-1:0] undrained_seen_count;
+  wire [PTR_W-1:0] drained_seen_count;
+  wire [PTR_W-1:0] undrained_slot_count;
+
+  assign undrained_seen_count = $countones(undrained_seen);
+  assign drained_seen_count   = $countones(drained_seen);
+  assign undrained_slot_count = $countones(undrained_vec);
+
   assign queue_ok = ring_ok & (drain_ptr == start_ptr) &
       ((wr_ptr - build_ptr) <= PTR_TAGS) & (drained_count <= (wr_ptr - build_ptr)) &
-      ($countones(
-      undrained_seen
-  ) == undrained_count) & ($countones(
-      drained_seen
-  ) == drained_count) & (reading_vec == (drained_seen | freeing_reg)) &
-      ((drained_seen & freeing_reg) == {TAGS{1'b0}}) & ((bx_phase == PH_REQ) | ($countones(
-      undrained_vec
-  ) == undrained_count));
+      (undrained_seen_count == undrained_count) & (drained_seen_count == drained_count) &
+      (reading_vec == (drained_seen | freeing_reg)) &
+      ((drained_seen & freeing_reg) == {TAGS{1'b0}}) &
+      ((bx_phase == PH_REQ) | (undrained_slot_count == undrained_count));
   assign builder_head_ok = (ev_building == building_reg) & ~(ev_building & m_ev_valid) &
       (~(ev_building | m_ev_valid) |
        ((drained_count != {PTR_W{1'b0}}) & (head_tag == build_ring[build_ptr[TAG_W-1:0]])));
@@ -932,6 +938,25 @@ module lroc_trig_chk #(
   a_read_drain :
   assert property (@(posedge clk_per) disable iff (check_off | ~env_ok_reg) drain_state_ok)
   else $error("drain state disagrees with the control words");
+
+  // ---------------------------------------------------------------------------
+  // Cover points
+  // ---------------------------------------------------------------------------
+  c_busy_last_slot :
+  cover property (@(posedge clk_per) disable iff (check_off)
+      busy && ($countones(free_vec) == 1));
+
+  c_tag_wrap :
+  cover property (@(posedge clk_per) disable iff (check_off) s_trig_valid && (&s_trig_tag));
+
+  c_clear_in_flight :
+  cover property (@(posedge clk_per) disable iff (check_off) clear && !(&free_vec));
+
+  c_ecr_in_flight :
+  cover property (@(posedge clk_per) disable iff (check_off) ecr && !(&free_vec));
+
+  c_cap_drop :
+  cover property (@(posedge clk_per) disable iff (check_off) s_cap_drop);
 `endif
 
 endmodule
