@@ -525,7 +525,7 @@ understood. The run below used three cores and took 32 minutes in all, with the 
 Block       Cells   Die (um)      Time   Routed nets     DRC Setup WC Setup BC Hold WC Hold BC
 =========== ======= ============= ====== =============== === ======== ======== ======= =======
 Region      1,368   25.2 x 25.2   63 s   1,613/1,613     0   1412.2   1458.5   61.7    28.3
-Periphery   87,085  181.0 x 181.0 172 s  91,813/91,813   0   63.4     267.8    68.5    28.7
+Periphery   87,192  181.0 x 181.0 209 s  92,131/92,131   0   63.4     273.0    65.2    28.8
 Core column 540,425 426.1 x 426.1 1527 s 626,721/626,721 0   762.0    1197.4   46.2    18.3
 =========== ======= ============= ====== =============== === ======== ======== ======= =======
 
@@ -533,8 +533,9 @@ Cells are counted in the synthesized netlist and slacks are in ps. The time is t
 after synthesis, with three cores for the region and the core column and two for the periphery. The
 periphery first missed setup at WC by 50.0 ps on the path from the voted latency register through
 the adder of ``cfg_latency_eff`` to the core column's ``latency_eff`` port. The sum now leaves
-``lroc_cfg`` from a register, and the periphery row above is the run after that change. The region
-and core column rows are from the run before it, which did not change either block.
+``lroc_cfg`` from a register. The periphery row above is the run after that change and after the
+builder's change to the matrix-reset flag of the trailer. The region and core column rows are from
+the run before both, which changed neither block.
 
 Beside the conditional timing groups from A to Y that both libraries give the XOR2 and XNOR2
 cells, the platform's FF library has one more without a condition. The timer passes that group by

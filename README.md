@@ -59,20 +59,22 @@ sees the registers through `sw/lroc_regs.h`.
 | `rtl/` | RTL, the shared header `lroc_defs.vh`, file lists `lroc_chip.f` (32 columns) and `lroc_layout.f` (2 columns), lint waivers |
 | `rtl/lib/` | wrappers for synchronizers, arrays, FIFOs and voted registers |
 | `dv/tb/` | top-level testbench: clock model, controller, sensor model, lane receiver, reference model, scoreboard and tests, with file lists for the checkers |
-| `dv/unit/` | testbenches of the region, of the core column with its end-of-column FIFO, and of the trigger table |
+| `dv/unit/` | testbenches of the region, of the core column with its end-of-column FIFO, of the trigger table and of the event builder |
 | `dv/checkers/` | bound assertion checkers |
-| `dv/mutants/` | drawn RTL faults and the script that runs them |
-| `formal/` | SymbiYosys proofs of the region buffer and the trigger table |
+| `dv/mutants/` | drawn RTL faults, the script that runs them and the equivalence proofs of three rows |
+| `dv/coverage/` | the line and branch coverage run and its exclusions |
+| `formal/` | SymbiYosys proofs of the region buffer, the trigger table and the end-of-column FIFO |
 | `model/` | Murphi models of the slot protocol and the drain pipeline |
-| `syn/` | timing constraints of the chip, the core column and the region |
+| `syn/` | timing constraints of the chip, the core column, the region and the layout's periphery |
+| `pnr/` | the layout's settings for the OpenROAD flow scripts, its hooks and the check summary |
 | `doc/` | specification and design documents |
 | `sw/` | register header for software |
-| `tools/` | commands of the synthesis tool and the simulator, with their versions (`tools/README.rst`) |
+| `tools/` | commands of the synthesis tool, the router, the simulator and the equivalence checker, with their versions (`tools/README.rst`) |
 
 ## Running
 
-The test command is `bash .ci/run`, which checks the tools and runs `make ci` (lint, elab, mutants and
-test). The targets can also be run one at a time.
+The test command is `bash .ci/run`, which checks the tools and runs `make ci` (lint, elab, formal, and
+mutants on two cores beside test). The targets can also be run one at a time.
 
 | Target | What it runs |
 |---|---|
@@ -80,9 +82,12 @@ test). The targets can also be run one at a time.
 | `make elab` | the synthesis tool's elaboration check for latches, loops and undriven or multiply driven nets |
 | `make mutants` | the planted faults of the enabled units against their catching tests |
 | `make test` | every test in `dv/tests.list`, ending with a line `N passed, N failed` (`TEST_FILTER` selects tests by name) |
+| `make formal` | the SymbiYosys proofs, one line per property |
+| `make coverage` | line and branch coverage of the RTL in Verilator over the unit and two-column tests, outside CI |
 | `make model` | the Murphi models (Debian package rumur), outside CI |
-| `make formal` | the SymbiYosys proofs, one line per property, outside CI |
 | `make synth` | synthesis and timing of the full design at the slow corner, outside CI |
+| `make pnr` | synthesis, layout and timing at both corners of the two-column build, unit by unit, outside CI |
+| `make netlist-checks` | equivalence, one top-level test, a start from unknown values and the copy upsets on the synthesized two-column netlist, outside CI |
 
 ## Measured results
 
@@ -150,12 +155,14 @@ three for each bit.
 |---|---|---|
 | `slot_messages` model | no error, 4,682,468 states in 21 s | `make model` |
 | `drain_pipeline` model | no error, 1,436,740 states in 104 s | `make model` |
-| Region buffer: entry never Free and Tagged, tag only inside its window, each hit drained once, dropped or counted | proved (k-induction) | `make formal` |
-| Trigger table: busy follows its two conditions | proved (PDR) | `make formal` |
-| Trigger table: slot steps, Free left only by a trigger, request order | no failure within 50 `clk_per` cycles (bounded) | `make formal` |
-| Trigger table: a Requested event is read within a bound | undecided, so `make formal` fails | `make formal` |
+| Region buffer, full size: entry never Free and Tagged, tag only inside its window, each hit drained once, dropped or counted | proved (k-induction) | `make formal` |
+| Trigger table, 4 slots and 2 columns: slot steps, Free left only by a trigger, events offered in request order | proved (k-induction with seven invariants, about 20 s each) | `make formal` |
+| Trigger table, 4 slots: busy follows its two conditions | proved (PDR) | `make formal` |
+| Trigger table, 2 slots and 1 column: a Requested slot is read within 8 crossings and a Reading slot freed within 6, while drains close within 2 crossings and the builder takes and ends events in time | proved (PDR with five invariants, about 65 s) | `make formal` |
+| End-of-column FIFO, 4 hit words and 2 markers: words leave in order and once, markers behind their hits | proved (k-induction) | `make formal` |
 
-The sizes, engines and assumptions of each proof are given in `doc/design.rst` section 5.
+The sizes, engines and assumptions of each proof are given in `doc/design.rst` section 5. Each
+property is also a concurrent assertion of its bound checker, which runs in the simulator.
 
 ### Suite
 
@@ -181,13 +188,11 @@ The suite has not been timed on a 2-core machine.
 
 `dv/mutants/mutants.tsv` holds 30 one-line RTL faults drawn once over all units. They are deliberate
 test bugs, applied to a copy of `rtl/` and never to the product. `make mutants` runs the rows of the
-units listed in `dv/mutants/enabled.txt`, which are those whose own tests pass and kill every row: the
-region buffer, the core column, the end-of-column FIFO, the trigger table, the command decoder, the
-configuration and voted registers, the stamp check, the injection sequencer and the event builder. Of
-their 26 rows, 24 are killed and 2 are waived with their reasons in the table (m20 and m05, reset
-values that no legal input sequence can observe). The block packer's four rows are not enabled: m14,
-m22 and m24 are killed by `top2_readout_windows`, and m16, the reset value of a register that is read
-only after a hit has loaded it, survives every test tried. See `dv/mutants/README.rst` section 6.
+units listed in `dv/mutants/enabled.txt`, which now holds every unit of the table, so all 30 rows run
+in CI. 27 rows are killed by their catching tests. The other three change the reset value of a
+register that no input sequence can observe (m05 in the trigger table, m16 in the block packer and
+m20 in the end-of-column FIFO), and each is proved equivalent to the unchanged unit at its ports by
+eqy, from a proof file named in the table. No row is waived. See `dv/mutants/README.rst`.
 
 ## Known issues
 
