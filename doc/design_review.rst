@@ -74,12 +74,12 @@ The findings of the first review are listed in the following table.
      - Builder read loop is about 19 logic levels at 400 MHz.
      - medium
      - Registered end-of-column heads and marker status.
-     - ``make synth``: no negative slack at the slow corner with the periphery at 400 MHz. The layout has not been run.
+     - ``make synth`` on the full chip: the path that starts at the periphery reset and runs through the end-of-column valid gating and the read loop into the item FIFO misses by 11.0 ps, about 1,000 ps of it on the unbuffered reset net (listed as a known issue). ``make pnr``: the two-column periphery meets setup at WC by +63.4 ps after layout.
    * - 11
      - Two-column layout of about 0.7 million cells has no stated run time.
      - low
      - Size and run time to be stated in the README.
-     - Layout run: not yet run.
+     - ``make pnr`` lays out the two-column build unit by unit (region, core column of 540,425 cells, periphery of 87,192 cells) in 32 minutes on three cores, as the README states.
 
 1.2 Second review
 -----------------
@@ -109,7 +109,7 @@ The cases found by reading the plan a second time are listed below.
      - Synthesis can merge the three copies of a voted register into one flop, with every check still passing.
      - high
      - The copies are marked to be kept. A count of the copies in the netlist and an upset test on the netlist are needed.
-     - ``make synth`` counts three kept flops for each of the 172 voted bits in the chip netlist. The single-copy upset test on the netlist is not yet run and is listed as a known issue.
+     - ``make synth`` counts three kept flops for each of the 172 voted bits in the chip netlist. ``make netlist-upset`` upsets one copy of each voted register in the synthesized two-column netlist in mid-traffic and checks the correction and its count against the model.
    * - 4
      - Hits erased by a matrix reset vanish from events triggered after it, with no flag.
      - medium

@@ -122,29 +122,33 @@ estimated by fan-out. The worst slack of each clock is given below.
 
 | Clock | Worst setup slack | Run |
 |---|---|---|
-| `clk_per` (2,500 ps) | +10.8 ps | chip |
+| `clk_per` (2,500 ps) | -11.0 ps (missed) | chip |
 | `clk_bx` (25,000 ps) | +1,657.1 ps | chip |
 
 The ten worst `clk_per` paths all start at the periphery's reset flop (`u_rst/u_sync_any_per`) and end
-at data bits of the builder's item FIFO (`u_evb/u_item_fifo`), with 16 logic levels and slacks of
-+10.8 ps (five paths) and +15.7 ps (five paths). The ten worst `clk_bx` paths run from the trigger
-table's drain operation register to the hit counters of the column bases, with 7 levels and +1,657.1
-ps. A path from the tag counter to the adopted event count first missed by 160 ps and was pipelined
-by forming the tag difference one cycle earlier. The cell area per unit is listed below.
+at the builder's item FIFO (`u_evb/u_item_fifo`), with 17 logic levels. One misses by 11.0 ps and the
+next has +10.6 ps. About 1,000 ps of each path is the reset net, which fans out to 928 loads in the 32
+end-of-column FIFOs without the buffering of a layout. The same path had +10.8 ps before the
+builder's change to the trailer's matrix-reset flag, which left the logic into the item FIFO as it
+was, so the margin on this path is within the variation between synthesis runs. The ten worst
+`clk_bx` paths run from the trigger table's drain operation register to the hit counters of the
+column bases, with 7 levels and +1,657.1 ps. A path from the tag counter to the adopted event count
+first missed by 160 ps and was pipelined by forming the tag difference one cycle earlier. The cell
+area per unit is listed below.
 
 | Unit | Instances | Area each (um2) | Total (um2) |
 |---|---|---|---|
 | `lroc_region` | 12,288 | 180.3 | 2,216,018 |
 | `lroc_ccol` without regions | 32 | 2,001.2 | 64,039 |
-| `lroc_eoc` | 32 | 3,313.3 | 106,025 |
-| `lroc_trig` | 1 | 4,026.1 | 4,026 |
+| `lroc_eoc` | 32 | 3,314.4 | 106,059 |
+| `lroc_trig` | 1 | 4,026.6 | 4,027 |
 | `lroc_lane` | 4 | 329.0 | 1,316 |
-| `lroc_mon` | 1 | 990.2 | 990 |
-| `lroc_evb` | 1 | 721.9 | 722 |
-| `lroc_cfg` | 1 | 416.1 | 416 |
+| `lroc_mon` | 1 | 991.4 | 991 |
+| `lroc_evb` | 1 | 719.9 | 720 |
+| `lroc_cfg` | 1 | 421.0 | 421 |
 | `lroc_cmd` | 1 | 93.1 | 93 |
 | `lroc_stripe`, `lroc_phase`, `lroc_rst`, top-level cells | 1 each | | 30 |
-| Whole chip | | | 2,393,675 |
+| Whole chip | | | 2,393,714 |
 
 The netlist check of `make synth` finds 516 copy flops for the 172 bits of the 18 voted registers,
 three for each bit.
@@ -163,6 +167,55 @@ three for each bit.
 
 The sizes, engines and assumptions of each proof are given in `doc/design.rst` section 5. Each
 property is also a concurrent assertion of its bound checker, which runs in the simulator.
+
+### Layout
+
+`make pnr` lays out the two-column build unit by unit, because its matrix holds about 1.1 million
+cells: the region (1,368 cells) and the core column with its 384 regions (540,425 cells) whole, and
+the periphery (87,192 cells) as the two-column top with both core columns cut out at their pins. All
+three come from one config (`pnr/config.mk`) and one SDC (`pnr/lroc_layout.sdc`), which reuses the
+constraints in `syn/`. Synthesis makes each block's netlist, and the router then runs the OpenROAD
+flow scripts on ASAP7 and times both corners after routing, WC (SS, 0.63 V, 100 C) and BC (FF,
+0.77 V, 25 C). Slacks are in ps.
+
+| Block | Cells | Die (um) | Routed nets | Router violations | Setup WC | Setup BC | Hold WC | Hold BC |
+|---|---|---|---|---|---|---|---|---|
+| Region | 1,368 | 25.2 x 25.2 | 1,613 of 1,613 | 0 | +1,412.2 | +1,458.5 | +61.7 | +28.3 |
+| Periphery | 87,192 | 181.0 x 181.0 | 92,131 of 92,131 | 0 | +63.4 | +273.0 | +65.2 | +28.8 |
+| Core column | 540,425 | 426.1 x 426.1 | 626,721 of 626,721 | 0 | +762.0 | +1,197.4 | +46.2 | +18.3 |
+
+The periphery first missed setup at WC by 50.0 ps on the adder of the effective latency, which drives
+every core column, and the sum now leaves the configuration from a register. The periphery row is the
+run of the current RTL. The region and core column rows come from the run before the last two RTL
+changes, neither of which touched those blocks. The layout took 32 minutes on three cores with its
+synthesis runs. Section 7 of `doc/design.rst` gives the constraints and the checks.
+
+### Netlist checks
+
+`make netlist-checks` synthesizes the two-column build as `make synth` does the chip and checks the
+netlist. The figures below come from one run before the last two RTL changes.
+
+| Check | Result | Target |
+|---|---|---|
+| Equivalence with the RTL: the region, and the rest with the 768 regions compared at their pins | equivalent | `make netlist-equiv` |
+| Equivalence unit by unit: region, core column and each periphery unit | 13 of 13 equivalent | `make netlist-equiv-units` |
+| `top2_readout_windows` run on the netlist with the PDK's cell models | passed, 24 events | `make netlist-test` |
+| Start from unknown values: `busy_o`, `lane_o`, `trim_o` and `inj_o` known from the first crossing after reset | passed | `make netlist-xstart` |
+| One copy of each of the 18 voted registers upset in mid-traffic, then two copies of one | corrected and counted as the model predicts | `make netlist-upset` |
+
+### Coverage
+
+`make coverage` runs the unit tests and the two-column top-level tests in Verilator with line and
+branch coverage and merges the results over `rtl/`. It fails below 90%, on a failed test, on a cover
+point not hit and on an exclusion that matches nothing. One exclusion, the builder's arm for an end
+marker of another event, is listed with its reason in `dv/coverage/exclusions.txt`.
+
+| Quantity | Figure | Target |
+|---|---|---|
+| Lines | @@LINES@@ | `make coverage` |
+| Branches | @@BRANCHES@@ | `make coverage` |
+| Cover points of the checkers | @@COVERS@@ | `make coverage` |
+| Run time | @@COVTIME@@ | `make coverage` |
 
 ### Suite
 
@@ -198,29 +251,40 @@ eqy, from a proof file named in the table. No row is waived. See `dv/mutants/REA
 
 Every feature not yet built, test not yet passing and check not yet run is listed here.
 
-- `make formal` fails. The proof that a Requested event is read within a bound ends undecided after
-  1,500 s, and it covers Requested to Reading only. The slot-step, Free-exit and request-order
-  properties are proved only to a depth of 50 `clk_per` cycles (five crossings). No proof covers the
-  end-of-column FIFO.
-- `make pnr`, the equivalence checks of the netlists, the top-level test of the synthesized netlist,
-  the netlist run from unknown values, hold timing and the fast corner are not yet written or run.
-- The single-copy upset test of the voted registers runs on the RTL only, not on the netlist.
-- The `clk_per` margin of +10.8 ps is on the reset fan-out into the builder's item FIFO, which the
-  layout must buffer. The synthesis tool's own estimate of the layout shows the core column run
-  missing `clk_per` by 53 ps at its region ports, where the timing report shows +1,298.7 ps. Neither
-  has been checked in a layout.
-- Line and branch coverage is not yet measured, and `make coverage` does not exist.
-- The block packer's planted faults are not run in CI, because m16 survives every test and has no
-  equivalence proof, and both allowed waivers are used.
-- The event builder has no testbench of its own and is run only through the top-level tests.
-- The checkers are bound in the simulator's top-level runs only. The Verilator top-level runs
-  (`top_v_*`) build without them, because the checker bound into the separately verilated core column
-  cannot reach its signals and a build with the other checkers did not link. The region-buffer checker
-  is bound in the 2-column runs only, because the simulator did not reach the first crossing with it
-  bound into 12,288 regions.
+- `make synth` misses `clk_per` by 11.0 ps on the full chip, on the path from the periphery's reset
+  flop through the end-of-column FIFOs' valid gating into the builder's item FIFO. About 1,000 ps of
+  the path is the unbuffered reset net of 928 loads. The two-column periphery, which has two of the
+  32 FIFOs, meets setup after layout by +63.4 ps. The full chip is not laid out, and the path has not
+  yet been changed in the RTL (a separate reset flop per group of FIFOs is the likely remedy).
+- The synthesis tool's estimate of the layout shows the core column run missing `clk_per` by 53 ps at
+  its region ports, where the timing report shows +1,298.7 ps and the column's layout +762.0 ps.
+- `make coverage` runs outside CI, because it takes about half an hour on its own. Three saturation
+  arms of 16-bit counters (two in the builder, one in the loss counters) are not reached by any test.
+  The command decoder, the monitoring and the event builder have no cover points yet.
+- @@ROUTEQ@@
+- The netlist checks and the region and core column layouts were run before the last two RTL
+  changes (the register on the effective latency and the builder's trailer flag), which changed
+  neither the region nor the core column.
+- The netlist simulations have no delays, the full 32-column netlist is not simulated, and the stamp
+  upset of the RTL tests is not run on the netlist. The equivalence proofs of the two-clock units run
+  with the checker's control rule off, so glitches and clock crossings are not checked by them.
+- The formal proofs run at reduced sizes (4 slots for the slot steps and busy, 2 slots and one column
+  for the read bound, 4 words for the end-of-column FIFO). The read bound assumes no reset after the
+  first crossing, `TIMEOUT` 0, and a builder that takes and ends events within a few cycles. The
+  equivalence proof of m05 assumes that resets change only at a crossing edge, as `lroc_rst` makes
+  them.
+- The checkers are not bound in the full-matrix Verilator runs (`top_v_*`), because the checker bound
+  into the separately verilated core column cannot reach its signals. The region-buffer checker is
+  bound in the 2-column simulator runs and the unit tests only, because the simulator did not reach
+  the first crossing with it bound into 12,288 regions.
 - The exact region-overflow check at three times design occupancy rests on 2 losses in 500 triggers.
-- The marker-error flag has no cause that the ports can produce, so no top-level test raises it.
-  `CNT_BUSY` and `CNT_STALL` are compared with the model only where the model predicts them.
+- The marker-error flag has no cause that the ports can produce, so no top-level test raises it (the
+  builder's unit tests do). `CNT_BUSY` and `CNT_STALL` are compared with the model only where the
+  model predicts them.
+- A matrix reset that reaches the builder after an event's trailer has been handed to the lanes
+  leaves that trailer's flag clear while the slot is still Reading, as interface section 6.4 now
+  states. The top-level model accepts either flag for an event read during a reset, so only the
+  builder's unit tests check this boundary.
 - The simulator marks its random start state as a trial feature in the version used (see
   `tools/README.rst`).
 - The `consecutive` test measures up to 24 crossings to the first block of events whose lane was
