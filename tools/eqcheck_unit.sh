@@ -34,10 +34,10 @@ work=$(realpath "$work")
 if [[ $modules == all ]]; then
   cp "$netlist" "$work/in/net.v"
 else
-  awk -v head="module $top(" 'index($0, head) == 1 {on = 1} on {print} on && /^endmodule/ {on = 0}' \
-    "$netlist" > "$work/in/net.v"
+  awk -v top="$top" '$1 == "module" && ($2 == top || index($2, top "(") == 1) {on = 1}
+    on {print} on && /^endmodule/ {on = 0}' "$netlist" > "$work/in/net.v"
 fi
-grep -q "^module $top(" "$work/in/net.v" || fail "no module $top in $netlist"
+grep -Eq "^module $top ?\(" "$work/in/net.v" || fail "no module $top in $netlist"
 [[ $stages == - ]] || cp -r "$stages" "$work/in/st"
 
 # reference
@@ -47,6 +47,9 @@ if [[ $boxes != - ]]; then
     ref_args+=(--blackbox "$box")
   done
 fi
+for port in ${REMOVED_PORTS:-}; do
+  ref_args+=(--remove-port "$port")
+done
 gatesyn ref "${ref_args[@]}" -f "$file_list" > "$work/ref.log" 2>&1 ||
   fail "reference not written, see $work/ref.log"
 [[ -f $work/in/ref.v && -f $work/in/ref.v.boxes ]] || fail "reference not written"
@@ -55,6 +58,8 @@ if grep -q '^stop' "$work/in/findings.txt"; then
 fi
 
 # job
+mapfile -t physical < <(grep -Eo '^ *(FILLER|TAPCELL|DECAP)[A-Za-z0-9_]*_ASAP7_[A-Za-z0-9_]+ ' \
+  "$work/in/net.v" | tr -d ' ' | sort -u)
 read -r -a clock_list <<< "$clocks"
 {
   echo "input_paths:"
@@ -85,6 +90,9 @@ read -r -a clock_list <<< "$clocks"
   # crossings between the clocks are not checked.
   ((${#clock_list[@]} > 1)) && echo "control_rule: off"
   [[ $stages == - ]] || echo "hints: ['in/st']"
+  # Filler, tap and decap cells of a layout have no function and no Liberty
+  # entry, so they are dropped.
+  ((${#physical[@]})) && echo "ignored_cells: [$(printf "'%s', " "${physical[@]}" | sed 's/, $//')]"
   echo "budget_wall_s: $budget"
   echo "threads: ${NPROC:-1}"
   echo "report_json: report.json"

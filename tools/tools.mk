@@ -112,6 +112,26 @@ $(PNR_ALL_BLOCKS:%=pnr-%): pnr-%:
 	tail -5 $(PNR_DIR)/$*/flow.log; exit $$status
 
 # -----------------------------------------------------------------------------
+# Equivalence of the routed blocks
+# -----------------------------------------------------------------------------
+# Each routed netlist of $(PNR_BLOCKS) is proved equal to its RTL. The region
+# and the core column are proved whole, since the layout flattens the column.
+# The periphery is proved against the two-column top with the core columns as
+# black boxes, once its column ports are joined to box instances again.
+PNR_EQ_BUDGET ?= 3600
+
+.PHONY: pnr-equiv
+
+pnr-equiv:
+	@start=$$SECONDS; \
+	if NPROC=$(PNR_CORES) bash tools/eqcheck_layout.sh $(PNR_DIR) $(LIST_chip) $(LIST_layout) \
+	  $(PNR_EQ_BUDGET) $(PNR_BLOCKS) -- $(SYN_LIBS) | tee $(PNR_DIR)/equiv.txt; then \
+	  result=PASS; else result=FAIL; fi; \
+	echo "pnr-equiv: $$result ($$(grep -c ': PASS' $(PNR_DIR)/equiv.txt) of" \
+	  "$(words $(PNR_BLOCKS)) blocks proved, $$((SECONDS - start)) s)"; \
+	[[ $$result == PASS ]]
+
+# -----------------------------------------------------------------------------
 # Netlist checks of the layout build
 # -----------------------------------------------------------------------------
 # The two-column build is synthesized as make synth does it, in three runs with
