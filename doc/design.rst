@@ -377,6 +377,60 @@ Beside the conditional timing groups from A to Y that both libraries give the XO
 cells, the platform's FF library has one more without a condition. The timer passes that group by
 at BC (a warning of every stage) and times these cells at BC by the conditional groups.
 
+6.4 Equivalence of the routed netlists
+--------------------------------------
+
+``make pnr-equiv`` proves the routed netlist that the flow writes for each block equal to the RTL
+of that block, outside CI. A block passes only on an equivalent verdict. A block without a routed
+netlist, a proof that cannot run and a proof left undecided within its budget (3,600 s by default)
+all fail. The commands are described in ``tools/README.rst``.
+
+The region is proved against ``lroc_region``. The core column is proved whole, with its 384
+regions, against ``lroc_ccol``. The flow flattens the column, and the buffers and resized cells that
+it adds belong to no region, so the routed column has no region pins at which a region could be a
+black box. Every region instance is proved in place instead, and the region block is also proved on
+its own.
+
+The periphery is proved against the two-column top of ``rtl/lroc_layout.f`` with ``lroc_ccol`` as a
+black box, so the core columns are compared at their pins. The routed periphery lacks the column
+instances, because ``pnr/column_ports.tcl`` made the column pins block ports and removed
+``disc_i``, so the cut is undone on a copy of the routed netlist before the proof. The column
+instances of the netlist that the flow read are walked in the order of that script, and each pin bit
+is matched with the port that the script named after its column, pin and bit, or with the port
+already made for its net. These ports become wires again, the top ports of the read netlist
+(``disc_i`` among them) are restored, and both columns are instanced as black boxes with the
+connections of the read netlist: ports, constants, nets shared by several pins and the nets that
+join column pins alone. A column port that matches no pin stops the proof, and a pin bit left
+unjoined differs at its box pin or at the logic that it feeds. ``trim_o`` and ``inj_o`` are taken off the reference, because the columns alone drive them
+and the periphery netlist has neither. The periphery has two clocks, so its proof runs with the
+control rule off, and glitches on clocks and resets and the crossings between the clocks are not
+checked.
+
+Tie cells, buffers and resized cells are read with their Liberty functions. The flow's netlist
+leaves out the filler, tap and decap cells, which have no function. The results of one run are
+listed in the following table. Cells are counted in the routed netlists, with the cells that the
+flow adds, and times are wall times on a shared machine, with one thread for the region and the
+periphery.
+
+=========== ======= =============================================== ========== =======
+Block       Cells   Proof                                           Result     Time
+=========== ======= =============================================== ========== =======
+Region      1,526   ``lroc_region``                                 Equivalent 3 s
+Periphery   91,513  Two-column top, 2 core columns as black boxes   Equivalent 51 s
+Core column 616,291 ``lroc_ccol`` with its 384 regions              No answer  2,694 s
+=========== ======= =============================================== ========== =======
+
+The core column proof ran with three threads and a budget of 2,700 s and fails. It ended without a
+verdict, with 133 compare points undecided, among them bits 11 to 18 of ``m_hit_data``, and found
+no difference. A proof of the column with a larger budget, or one that first matches the registers
+of each region in place, has not been run.
+
+To show that the periphery proof can fail, two copies of its netlist were changed. In the first, bits
+0 and 1 of ``cw_i`` at the pins of core column 0 were swapped, and the checker reported the copy not
+equivalent at ``g_col[0].u_ccol.cw_i[0]`` in 254 s. In the second, one ``AND2x2`` cell was made an
+``OR2x2``, and the checker gave no answer within a budget of 600 s (a failure) and named the changed
+cell as the suspect.
+
 7 Netlist checks
 ================
 
