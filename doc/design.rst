@@ -407,28 +407,23 @@ The two-column model is flat, so the stamp upsets of the desynchronization tests
 6.2 Results
 -----------
 
-The figures below come from one run of ``make coverage`` with 98 tests on four models. It took 30
-minutes on 3 cores of a shared machine, of which the four builds took 10.
+The figures below come from one run of ``make coverage`` with 122 tests on six models (the four
+above and the event builder's two). It took 27 minutes on 5 cores of a machine shared with other
+jobs at low priority. The run failed, because ``ccol_random_1`` and ``ccol_random_2`` reached their
+900 s limit in the unoptimized coverage model. Both pass in ``make test``. The figures include the
+coverage of every other test.
 
 =========================== ============= ======= ============= =========
 File                        Lines         Line %  Branches      Branch %
 =========================== ============= ======= ============= =========
-``lroc_evb.v``              150 / 150     100.0   32 / 34       94.1
 ``lroc_mon_cnt.v``          15 / 15       100.0   11 / 12       91.7
-the other 25 files          1,396 / 1,396 100.0   592 / 592     100.0
-Total                       1,561 / 1,561 100.0   635 / 638     99.5
+the other 26 files          1,549 / 1,549 100.0   628 / 628     100.0
+Total                       1,564 / 1,564 100.0   639 / 640     99.8
 =========================== ============= ======= ============= =========
 
-The three missed branches are saturation arms of 16-bit counters, which no test runs long enough to
-fill. They are listed below.
-
-=================== ===== ====================================================================
-File                Line  Arm
-=================== ===== ====================================================================
-``lroc_evb.v``      321   Truncated count saturates when a column's dropped hits are added
-``lroc_evb.v``      327   Truncated count already at its maximum when a capped hit is dropped
-``lroc_mon_cnt.v``  64    Column loss counter saturates
-=================== ===== ====================================================================
+The missed branch is the saturation arm of the 16-bit column loss counter (``lroc_mon_cnt.v`` line
+64), which no test runs long enough to fill. The builder's saturating truncated count is reached by
+its unit tests.
 
 6.3 Exclusions
 --------------
@@ -658,7 +653,10 @@ netlist run.
 
 The results of one run of ``make netlist-checks`` from an empty build folder, which took 13
 minutes, and of one run of ``make netlist-equiv-units`` are listed below. Times are wall times on a
-shared machine with up to three threads, and an earlier run under a heavier load took 18.5 minutes.
+shared machine with up to three threads. These runs came before the register on the effective
+latency and the builder's change to the trailer's matrix-reset flag. A later run of ``make
+netlist-checks`` on the RTL with both changes passed every check, with 1,173,224 cells and a worst
+slack of +38.7 ps in the chip run, in 18.5 minutes at low priority beside other jobs.
 
 ====================== ======= =========================================================== ========
 Check                  Result  Figures                                                     Time

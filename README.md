@@ -87,6 +87,7 @@ mutants on two cores beside test). The targets can also be run one at a time.
 | `make model` | the Murphi models (Debian package rumur), outside CI |
 | `make synth` | synthesis and timing of the full design at the slow corner, outside CI |
 | `make pnr` | synthesis, layout and timing at both corners of the two-column build, unit by unit, outside CI |
+| `make pnr-equiv` | equivalence of each block's routed netlist with its RTL, outside CI |
 | `make netlist-checks` | equivalence, one top-level test, a start from unknown values and the copy upsets on the synthesized two-column netlist, outside CI |
 
 ## Measured results
@@ -188,12 +189,16 @@ The periphery first missed setup at WC by 50.0 ps on the adder of the effective 
 every core column, and the sum now leaves the configuration from a register. The periphery row is the
 run of the current RTL. The region and core column rows come from the run before the last two RTL
 changes, neither of which touched those blocks. The layout took 32 minutes on three cores with its
-synthesis runs. Section 7 of `doc/design.rst` gives the constraints and the checks.
+synthesis runs. Section 7 of `doc/design.rst` gives the constraints and the checks. `make pnr-equiv`
+proves the routed region and periphery equal to their RTL, and leaves the routed core column
+undecided (see the known issues).
 
 ### Netlist checks
 
 `make netlist-checks` synthesizes the two-column build as `make synth` does the chip and checks the
-netlist. The figures below come from one run before the last two RTL changes.
+netlist. The figures below come from one run of the current RTL, which took 18.5 minutes on three
+cores shared with other jobs. Synthesis gives 1,173,224 cells, with +38.7 ps of `clk_per` slack in its
+chip run.
 
 | Check | Result | Target |
 |---|---|---|
@@ -210,12 +215,14 @@ branch coverage and merges the results over `rtl/`. It fails below 90%, on a fai
 point not hit and on an exclusion that matches nothing. One exclusion, the builder's arm for an end
 marker of another event, is listed with its reason in `dv/coverage/exclusions.txt`.
 
+The figures below come from the last run, which failed on two time-outs (see the known issues).
+
 | Quantity | Figure | Target |
 |---|---|---|
-| Lines | @@LINES@@ | `make coverage` |
-| Branches | @@BRANCHES@@ | `make coverage` |
-| Cover points of the checkers | @@COVERS@@ | `make coverage` |
-| Run time | @@COVTIME@@ | `make coverage` |
+| Lines | 1,564 of 1,564 (100.0%) | `make coverage` |
+| Branches | 639 of 640 (99.8%) | `make coverage` |
+| Cover points of the checkers | 11 of 11 hit | `make coverage` |
+| Run time | 27 minutes on 5 cores, 122 tests on six models | `make coverage` |
 
 ### Suite
 
@@ -258,13 +265,17 @@ Every feature not yet built, test not yet passing and check not yet run is liste
   yet been changed in the RTL (a separate reset flop per group of FIFOs is the likely remedy).
 - The synthesis tool's estimate of the layout shows the core column run missing `clk_per` by 53 ps at
   its region ports, where the timing report shows +1,298.7 ps and the column's layout +762.0 ps.
-- `make coverage` runs outside CI, because it takes about half an hour on its own. Three saturation
-  arms of 16-bit counters (two in the builder, one in the loss counters) are not reached by any test.
-  The command decoder, the monitoring and the event builder have no cover points yet.
-- @@ROUTEQ@@
-- The netlist checks and the region and core column layouts were run before the last two RTL
-  changes (the register on the effective latency and the builder's trailer flag), which changed
-  neither the region nor the core column.
+- `make coverage` fails and runs outside CI. In its last run `ccol_random_1` and `ccol_random_2`
+  reached their 900 s limit in the unoptimized coverage model on a loaded machine (both pass in
+  `make test`), and the run takes about half an hour on its own. The saturation arm of the 16-bit
+  column loss counter is not reached by any test. The command decoder, the monitoring and the event
+  builder have no cover points yet.
+- `make pnr-equiv` fails. It proves the routed region (1,526 cells) and the routed periphery (91,513
+  cells, the core columns compared at their pins) equal to their RTL, but the proof of the routed core
+  column (616,291 cells, flattened by the flow with its 384 regions) ended without a verdict after
+  2,700 s, with 133 compare points open and no difference found.
+- The region and core column layouts were run before the last two RTL changes (the register on the
+  effective latency and the builder's trailer flag), which changed neither block.
 - The netlist simulations have no delays, the full 32-column netlist is not simulated, and the stamp
   upset of the RTL tests is not run on the netlist. The equivalence proofs of the two-clock units run
   with the checker's control rule off, so glitches and clock crossings are not checked by them.
