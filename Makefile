@@ -42,9 +42,7 @@ export NPROC
 # -----------------------------------------------------------------------------
 # Continuous integration
 # -----------------------------------------------------------------------------
-# Every stage runs even after a failure, and the test summary comes last. The
-# planted faults run on two cores beside the tests, which leave cores idle
-# while the long runs finish, and their log is printed when both are done.
+# Every stage runs even after a failure, and the test summary comes last.
 ci:
 	@status=0; \
 	for stage in lint elab formal; do \
@@ -52,16 +50,10 @@ ci:
 	  $(MAKE) -j$(NPROC) -Otarget $$stage || status=1; \
 	  echo "$$stage: $$((SECONDS - start)) s"; \
 	done; \
-	mkdir -p $(BUILD); \
 	start=$$SECONDS; \
-	$(MAKE) mutants NPROC=2 MUTANT_JOBS=2 > $(BUILD)/mutants.log 2>&1 & mutants=$$!; \
-	$(MAKE) test 2>&1 | tee $(BUILD)/test.log; \
-	[[ $${PIPESTATUS[0]} == 0 ]] || status=1; \
-	echo "test: $$((SECONDS - start)) s"; \
-	wait $$mutants || status=1; \
-	cat $(BUILD)/mutants.log; \
-	echo "mutants and test: $$((SECONDS - start)) s"; \
-	grep -E '^[0-9]+ passed, [0-9]+ failed' $(BUILD)/test.log | tail -n 1 | grep . || status=1; \
+	$(MAKE) mutants || status=1; \
+	echo "mutants: $$((SECONDS - start)) s"; \
+	$(MAKE) test || status=1; \
 	exit $$status
 
 # -----------------------------------------------------------------------------

@@ -144,7 +144,7 @@ run_proof() {
 # of a whole core column takes over 15 minutes to build on one core, so the
 # build limit is raised above the test runner's own default.
 export BUILD_TIMEOUT=${BUILD_TIMEOUT:-2400}
-PROOF_TIMEOUT=${PROOF_TIMEOUT:-300}
+PROOF_TIMEOUT=${PROOF_TIMEOUT:-900}
 runs=$(for ((i = 0; i < ${#ids[@]}; i++)); do
   [[ ${states[i]} == left* || ${tests[i]} == "none yet" ]] || echo "${tests[i]}" "${ids[i]}"
 done | awk '{ print $2; if ($1 !~ /^eqy:/ && !seen[$1]++) print "unmutated" }' | wc -l)

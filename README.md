@@ -73,8 +73,8 @@ sees the registers through `sw/lroc_regs.h`.
 
 ## Running
 
-The test command is `bash .ci/run`, which checks the tools and runs `make ci` (lint, elab, formal, and
-mutants on two cores beside test). The targets can also be run one at a time.
+The test command is `bash .ci/run`, which checks the tools and runs `make ci` (lint, elab, formal, mutants
+and test). The targets can also be run one at a time.
 
 | Target | What it runs |
 |---|---|
