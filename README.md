@@ -203,7 +203,7 @@ chip run.
 | Check | Result | Target |
 |---|---|---|
 | Equivalence with the RTL: the region, and the rest with the 768 regions compared at their pins | equivalent | `make netlist-equiv` |
-| Equivalence unit by unit: region, core column and each periphery unit | 13 of 13 equivalent | `make netlist-equiv-units` |
+| Equivalence unit by unit: region, core column and each periphery unit | 13 of 13 equivalent, in a run before the last two RTL changes | `make netlist-equiv-units` |
 | `top2_readout_windows` run on the netlist with the PDK's cell models | passed, 24 events | `make netlist-test` |
 | Start from unknown values: `busy_o`, `lane_o`, `trim_o` and `inj_o` known from the first crossing after reset | passed | `make netlist-xstart` |
 | One copy of each of the 18 voted registers upset in mid-traffic, then two copies of one | corrected and counted as the model predicts | `make netlist-upset` |
@@ -226,21 +226,21 @@ The figures below come from the last run, which failed on two time-outs (see the
 
 ### Suite
 
-The suite has 150 tests: unit tests of the region, the core column with its end-of-column FIFO and
-the trigger table in Verilator and the simulator, 54 two-column and 21 full-matrix top-level tests in
-the simulator with the checkers bound, 2 full-matrix top-level tests in Verilator, and the 8 target
-runs. `make test` starts the longest runs first and builds the Verilator models beside them, one per
+The suite has 180 tests: unit tests of the region, the core column with its end-of-column FIFO, the
+trigger table and the event builder in Verilator and the simulator, 54 two-column and 21 full-matrix
+top-level tests in the simulator with the checkers bound, 2 full-matrix top-level tests in Verilator,
+and the 8 target runs. `make test` starts the longest runs first and builds the Verilator models beside them, one per
 top, file list and build arguments. The simulator compiles each test for itself (about 8 s on the full
 matrix), because its random start state needs a compile per run. The figures below come from
 `bash .ci/run` on an 8-core machine.
 
 | Quantity | Figure | Target that measured it |
 |---|---|---|
-| `bash .ci/run`, whole | 26 minutes | `make ci` |
-| Lint of both builds with the format check, and the elaboration check | 46 s and 11 s | `make lint`, `make elab` |
-| Planted faults, 30 rows of which 26 are enabled | 413 s | `make mutants` |
-| Tests, 150 passed and 0 failed | 1,082 s, the longest Verilator build 732 s | `make test` |
-| Longest run, `target_trailer` (81,433 crossings) | 602 s | `make test` |
+| `bash .ci/run`, whole | 22.5 minutes | `make ci` |
+| Lint of both builds with the format check, the elaboration check and the proofs | 44 s, 8 s and 57 s | `make lint`, `make elab`, `make formal` |
+| Planted faults, all 30 rows | 314 s, 27 killed and 3 proved equivalent | `make mutants` |
+| Tests, 180 passed and 0 failed | 925 s, the longest Verilator build 701 s | `make test` |
+| Longest run, `target_trailer` (81,433 crossings) | 595 s | `make test` |
 
 The suite has not been timed on a 2-core machine.
 
@@ -253,6 +253,19 @@ in CI. 27 rows are killed by their catching tests. The other three change the re
 register that no input sequence can observe (m05 in the trigger table, m16 in the block packer and
 m20 in the end-of-column FIFO), and each is proved equivalent to the unchanged unit at its ports by
 eqy, from a proof file named in the table. No row is waived. See `dv/mutants/README.rst`.
+
+## Releases
+
+Each release is tagged on a commit whose `bash .ci/run` passed.
+
+| Tag | Adds |
+|---|---|
+| `v0.2` | trigger windows, read requests, 64 tags in flight, busy, and the latency and occupancy targets on the full matrix |
+| `v0.3` | desync detection and resync, tag and bunch checks, scrubbing, clear under traffic and error flags at the top level, with every formal proof closed and all 30 planted faults in CI |
+
+The release checks outside CI are not all met for `v0.3`: `make pnr` and `make netlist-checks`
+pass, but `make pnr-equiv` leaves the routed core column undecided and `make synth` misses `clk_per`
+by 11.0 ps on the full chip (see the known issues).
 
 ## Known issues
 
