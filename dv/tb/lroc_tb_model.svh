@@ -267,6 +267,7 @@ class lroc_model;
   int                hits_seen       = 0;
   int                hits_lost       = 0;
   int                hits_masked     = 0;
+  int                region_losses[int];
 
   // desync (section 8.3): regions upset by the testbench, and the
   // crossings where the desync status is set for sure or may be set
@@ -1204,7 +1205,7 @@ class lroc_model;
     end
     if (first_free == -1) begin
       hits_lost++;
-      cnt[`LROC_REG_CNT_LOSS0+rh.ccol].add(n);
+      count_loss(n, rh);
       lroc_report::debug($sformatf("model: region %0d loses the hit of %0d", rh.region, n));
       return;
     end
@@ -1213,6 +1214,12 @@ class lroc_model;
     state.entry[first_free] = rh;
     if (!by_crossing.exists(n)) by_crossing[n] = new;
     by_crossing[n].items.push_back(rh);
+  endfunction
+
+  // Every region loss, also tallied by region for the stress runs.
+  function void count_loss(int n, lroc_rhit rh);
+    cnt[`LROC_REG_CNT_LOSS0+rh.ccol].add(n);
+    region_losses[rh.region] = region_losses.exists(rh.region) ? region_losses[rh.region] + 1 : 1;
   endfunction
 
   // State of an entry for an allocation in hit crossing n.
@@ -1292,7 +1299,7 @@ class lroc_model;
       // the regions expire by the new latency from the reload crossing on
       if (latency_write) expiry = rh.h + latency() + LROC_TAGBUS_DELAY;
       if (expiry == n + 1) continue;
-      cnt[`LROC_REG_CNT_LOSS0+rh.ccol].add(n);
+      count_loss(n, rh);
       lroc_report::debug($sformatf("model: reload in %0d frees the hit of %0d in region %0d",
                                    n + 1, rh.h, region));
     end

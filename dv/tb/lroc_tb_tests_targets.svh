@@ -30,6 +30,7 @@ virtual class lroc_target_test extends lroc_test;
     void'($value$plusargs("TRIGGERS=%d", triggers));
     void'($value$plusargs("WINDOW=%d", window));
     void'($value$plusargs("LANES=%d", lanes));
+    void'($value$plusargs("LATENCY=%d", latency));
     if ($value$plusargs("MODE=%d", value)) request_mode = value[0];
   endfunction
 
@@ -334,6 +335,81 @@ class lroc_test_target_overflow extends lroc_target_test;
 endclass
 
 // -----------------------------------------------------------------------------
+// Region overflow under stress, exact in every column
+// -----------------------------------------------------------------------------
+// At the maximum latency and 16 times design occupancy a region holds about
+// 2.4 hits on average, so several hundred hits are lost once the buffers have
+// filled. The triggers select hits throughout, so the events also check which
+// hit of a full region was lost. A run with fewer losses, lossy columns or
+// lossy regions than the minimum fails, since it would not test the counts.
+class lroc_test_stress_overflow extends lroc_target_test;
+  int min_losses  = 300;
+  int min_columns = 20;
+  int min_regions = 100;
+
+  function new();
+    super.new("stress_overflow");
+    occupancy = 16;
+    lanes     = 2;
+    triggers  = 30;
+  endfunction
+
+  virtual function void build();
+    void'($value$plusargs("MIN_LOSSES=%d", min_losses));
+    void'($value$plusargs("MIN_COLUMNS=%d", min_columns));
+    void'($value$plusargs("MIN_REGIONS=%d", min_regions));
+    options();
+    poisson_triggers(configure(), 40.0);
+  endfunction
+
+  virtual function void report();
+    int chip;
+    int model;
+    int columns;
+    int regions;
+    int by_region;
+    chip    = 0;
+    model   = 0;
+    columns = 0;
+    for (int c = 0; c < n_col(); c++) begin
+      int address;
+      int expected;
+      address  = `LROC_REG_CNT_LOSS0 + c;
+      expected = env.model.cnt[address].total();
+      if (expected > 16'hFFFF) expected = 16'hFFFF;
+      model += expected;
+      if (!env.sb.read_values.exists(address)) begin
+        lroc_report::error($sformatf("CNT_LOSS[%0d] was not read back", c));
+        continue;
+      end
+      chip += env.sb.read_values[address];
+      if (env.sb.read_values[address] != 0) columns++;
+      if (env.sb.read_values[address] != expected)
+        lroc_report::error($sformatf("CNT_LOSS[%0d] reads %0d, model %0d", c,
+                                     env.sb.read_values[address], expected));
+    end
+
+    // regions from the model, since the chip counts by column only
+    regions   = env.model.region_losses.num();
+    by_region = 0;
+    foreach (env.model.region_losses[r]) by_region += env.model.region_losses[r];
+    if (by_region != model)
+      lroc_report::error($sformatf("model tallies %0d losses by region and %0d by column",
+                                   by_region, model));
+
+    $display("FIGURE stress_losses_chip=%0d stress_losses_model=%0d columns_with_losses=%0d regions_with_losses=%0d events=%0d hits_compared=%0d",
+             chip, model, columns, regions, env.sb.kept_events.size(), env.sb.hits_checked);
+    if (chip < min_losses)
+      lroc_report::error($sformatf("%0d region losses, minimum %0d", chip, min_losses));
+    if (columns < min_columns)
+      lroc_report::error($sformatf("losses in %0d columns, minimum %0d", columns, min_columns));
+    if (regions < min_regions)
+      lroc_report::error($sformatf("losses in %0d regions, minimum %0d", regions, min_regions));
+    if (env.sb.hits_checked == 0) lroc_report::error("no hit compared");
+  endfunction
+endclass
+
+// -----------------------------------------------------------------------------
 // 1 MHz of triggers without busy
 // -----------------------------------------------------------------------------
 class lroc_test_target_busy extends lroc_target_test;
@@ -420,6 +496,7 @@ class lroc_tests_targets;
       "target_overflow":    begin lroc_test_target_overflow t = new; return t; end
       "target_busy":        begin lroc_test_target_busy t = new; return t; end
       "target_queue":       begin lroc_test_target_queue t = new; return t; end
+      "stress_overflow":    begin lroc_test_stress_overflow t = new; return t; end
       default: return null;
     endcase
   endfunction
