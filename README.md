@@ -109,9 +109,18 @@ frame, and trailer figures from the trigger crossing.
 | Trailer after its trigger, 2,000 triggers at 1 MHz Poisson, one-crossing windows, one lane | 80 crossings or fewer | 38 crossings at most | `target_trailer` |
 | Hit loss at design occupancy (same run) | none | none, 7,436 hits read out and compared | `target_trailer` |
 | Region-overflow counts at three times design occupancy, 500 triggers | equal to the model's | 2 on the chip, 2 in the model, equal in every column | `target_overflow` |
+| Region-overflow counts at 16 times design occupancy, latency 500, 30 triggers at 1 MHz, two lanes | equal to the model's | 1,203 on the chip, 1,203 in the model, equal in every column, losses in 32 columns and 827 regions, 30 events with 1,763 hits compared | `stress_overflow` |
+| Region-overflow counts on two core columns at 80 times design occupancy, latency 100, 50 triggers | equal to the model's | 561 on the chip, 561 in the model, equal in both columns, losses in 323 regions, 50 events with 894 hits compared | `stress_overflow_col2` |
 | Busy at twice design occupancy, four-crossing windows, two lanes, 1,000 triggers at 1 MHz | no crossing with `busy_o` high | none | `target_busy` |
 | Column stalls with 63 events queued at twice design occupancy, four-crossing windows, request mode | none (a counted backstop) | none, 1,793 hits in 63 events | `target_queue` |
 | Mean one-crossing event at design occupancy | under 200 bits | 169.4 bits of records with sync headers, 187.9 bits sent with padding at the default hold, 14.7% of one lane at 1 MHz | `target_trailer` |
+
+In the two `stress_overflow` runs a region receives about 2.5 hits on average within one latency,
+against six entries, so hundreds of hits are lost while every event is still compared hit by hit. The regions with
+losses are counted in the model, because the chip counts losses by column only. A stress run fails
+with fewer than 300 losses, 100 regions with losses, or 20 columns with losses (both columns on the
+two-column build), so a quiet run cannot pass. The two-column run also has the region-buffer
+checker bound in every region.
 
 ### Synthesis
 
@@ -226,10 +235,11 @@ The figures below come from the last run, which failed on two time-outs (see the
 
 ### Suite
 
-The suite has 180 tests: unit tests of the region, the core column with its end-of-column FIFO, the
+The suite has 182 tests: unit tests of the region, the core column with its end-of-column FIFO, the
 trigger table and the event builder in Verilator and the simulator, 54 two-column and 21 full-matrix
 top-level tests in the simulator with the checkers bound, 2 full-matrix top-level tests in Verilator,
-and the 8 target runs. `make test` starts the longest runs first and builds the Verilator models beside them, one per
+the 8 target runs and the 2 region-overflow stress runs. `make test` starts the longest runs first
+and builds the Verilator models beside them, one per
 top, file list and build arguments. The simulator compiles each test for itself (about 8 s on the full
 matrix), because its random start state needs a compile per run. The figures below come from
 `bash .ci/run` on an 8-core machine.
@@ -301,7 +311,6 @@ Every feature not yet built, test not yet passing and check not yet run is liste
   into the separately verilated core column cannot reach its signals. The region-buffer checker is
   bound in the 2-column simulator runs and the unit tests only, because the simulator did not reach
   the first crossing with it bound into 12,288 regions.
-- The exact region-overflow check at three times design occupancy rests on 2 losses in 500 triggers.
 - The marker-error flag has no cause that the ports can produce, so no top-level test raises it (the
   builder's unit tests do). `CNT_BUSY` and `CNT_STALL` are compared with the model only where the
   model predicts them.
