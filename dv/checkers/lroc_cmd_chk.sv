@@ -18,11 +18,19 @@ module lroc_cmd_chk (
     input wire                     m_reg_wr_valid,
     input wire                     m_reg_rd_valid,
     input wire [              1:0] wr_state,
-    input wire [             31:0] ring
+    input wire [             31:0] ring,
+    input wire                     lock_found,
+    input wire [              1:0] lock_found_sel,
+    input wire                     unlock,
+    input wire                     abort,
+    input wire                     execute,
+    input wire                     data_ok,
+    input wire [              3:0] code
 );
 
   localparam [`LROC_PHASE_W-1:0] PHASE_BAD_2 = `LROC_PHASE_CMD + 4'd2;
   localparam [`LROC_PHASE_W-1:0] PHASE_BAD_3 = `LROC_PHASE_CMD + 4'd4;
+  localparam [`LROC_PHASE_W-1:0] PHASE_DECODE = `LROC_PHASE_CMD - 4'd1;
 
   wire [7:0] pulses;
   wire       any_pulse;
@@ -31,6 +39,15 @@ module lroc_cmd_chk (
     m_trig_valid, m_req_valid, clear, bcr, ecr, inject, m_reg_wr_valid, m_reg_rd_valid
   };
   assign any_pulse = |pulses;
+
+  // frame outcomes, valid in the decode cycle
+  wire decode;
+  wire lock_gain;
+  wire code_done;
+
+  assign decode    = (bx_phase == PHASE_DECODE);
+  assign lock_gain = decode & ~locked & lock_found;
+  assign code_done = decode & execute;
 
   // ---------------------------------------------------------------------------
   // History
@@ -144,6 +161,69 @@ module lroc_cmd_chk (
   assert property (@(posedge clk_per) disable iff (check_off)
       (bx_phase == `LROC_PHASE_CMD) && locked && locked_cmd_reg |-> (ring == 32'd0))
   else $error("alignment search still counting while locked");
+
+  // ---------------------------------------------------------------------------
+  // Cover points
+  // ---------------------------------------------------------------------------
+  c_lock_gained :
+  cover property (@(posedge clk_per) disable iff (check_off) lock_gain);
+
+  c_lock_offset_0 :
+  cover property (@(posedge clk_per) disable iff (check_off) lock_gain && (lock_found_sel == 2'd0));
+
+  c_lock_offset_1 :
+  cover property (@(posedge clk_per) disable iff (check_off) lock_gain && (lock_found_sel == 2'd1));
+
+  c_lock_offset_2 :
+  cover property (@(posedge clk_per) disable iff (check_off) lock_gain && (lock_found_sel == 2'd2));
+
+  c_lock_offset_3 :
+  cover property (@(posedge clk_per) disable iff (check_off) lock_gain && (lock_found_sel == 2'd3));
+
+  c_unlock_bad_frames :
+  cover property (@(posedge clk_per) disable iff (check_off) decode && unlock);
+
+  // The reset itself is the event, so only the start-up condition disables it.
+  c_unlock_reset :
+  cover property (@(posedge clk_per) disable iff (!reset_done) rst_per && locked);
+
+  c_write_abort :
+  cover property (@(posedge clk_per) disable iff (check_off) decode && abort);
+
+  c_code_trigger :
+  cover property (@(posedge clk_per) disable iff (check_off)
+      code_done && (code == `LROC_CODE_TRIGGER));
+
+  c_code_read_req :
+  cover property (@(posedge clk_per) disable iff (check_off)
+      code_done && (code == `LROC_CODE_READ_REQ));
+
+  c_code_clear :
+  cover property (@(posedge clk_per) disable iff (check_off) code_done && (code == `LROC_CODE_CLEAR));
+
+  c_code_bcr :
+  cover property (@(posedge clk_per) disable iff (check_off) code_done && (code == `LROC_CODE_BCR));
+
+  c_code_ecr :
+  cover property (@(posedge clk_per) disable iff (check_off) code_done && (code == `LROC_CODE_ECR));
+
+  c_code_reg_write :
+  cover property (@(posedge clk_per) disable iff (check_off)
+      code_done && (code == `LROC_CODE_REG_WRITE));
+
+  c_code_reg_read :
+  cover property (@(posedge clk_per) disable iff (check_off)
+      code_done && (code == `LROC_CODE_REG_READ));
+
+  c_code_inject :
+  cover property (@(posedge clk_per) disable iff (check_off)
+      code_done && (code == `LROC_CODE_INJECT));
+
+  c_code_data :
+  cover property (@(posedge clk_per) disable iff (check_off) decode && data_ok);
+
+  c_code_sync :
+  cover property (@(posedge clk_per) disable iff (check_off) code_done && (code == `LROC_CODE_SYNC));
 `endif
 
 endmodule
@@ -163,5 +243,12 @@ bind lroc_cmd lroc_cmd_chk u_cmd_chk (
     .m_reg_wr_valid(m_reg_wr_valid),
     .m_reg_rd_valid(m_reg_rd_valid),
     .wr_state      (wr_state_reg),
-    .ring          (ring_reg)
+    .ring          (ring_reg),
+    .lock_found    (lock_found),
+    .lock_found_sel(lock_found_sel),
+    .unlock        (unlock),
+    .abort         (abort),
+    .execute       (execute),
+    .data_ok       (data_ok),
+    .code          (code)
 );

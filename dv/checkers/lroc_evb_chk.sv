@@ -28,7 +28,9 @@ module lroc_evb_chk #(
     input wire                              pack_accept,
     input wire [                       5:0] pack_pos,
     input wire [                      50:0] pack_rec,
-    input wire                              pack_trailer
+    input wire                              pack_trailer,
+    input wire                              trunc,
+    input wire                              pad_now
 );
 
   localparam REC_W = 51;
@@ -206,6 +208,19 @@ module lroc_evb_chk #(
   assert property (@(posedge clk_per) disable iff (check_off)
       !pack_accept || (pack_pos <= LAST_START))
   else $error("record started with fewer than four bits left in the block");
+
+  // ---------------------------------------------------------------------------
+  // Cover points
+  // ---------------------------------------------------------------------------
+  c_hit_cap_trunc :
+  cover property (@(posedge clk_per) disable iff (check_off) trunc);
+
+  c_hold_padding :
+  cover property (@(posedge clk_per) disable iff (check_off) pad_now);
+
+  // a header placed behind the previous event's trailer in one block
+  c_events_share_block :
+  cover property (@(posedge clk_per) disable iff (check_off) pack_header && (pack_pos != 6'd0));
 `endif
 
 endmodule
@@ -235,5 +250,7 @@ bind lroc_evb lroc_evb_chk #(
     .pack_accept  (u_pack.pack_accept),
     .pack_pos     (u_pack.pos_reg),
     .pack_rec     (u_pack.rec_data_reg),
-    .pack_trailer (u_pack.rec_trailer_reg)
+    .pack_trailer (u_pack.rec_trailer_reg),
+    .trunc        (trunc),
+    .pad_now      (u_pack.pad_now)
 );

@@ -27,7 +27,14 @@ module lroc_mon_chk #(
     input wire                                              mismatch,
     input wire                                              clear,
     input wire [                        12*`LROC_CNT_W-1:0] event_counts,
-    input wire [                     N_COL*`LROC_CNT_W-1:0] loss_counts
+    input wire [                     N_COL*`LROC_CNT_W-1:0] loss_counts,
+    input wire [                                      11:0] events,
+    input wire                                              loss_sample,
+    input wire [                N_COL*`LROC_COL_LOSS_W-1:0] col_loss,
+    input wire                                              reload_write,
+    input wire                                              reload_reset,
+    input wire                                              reload_bcr,
+    input wire                                              reload_flush
 );
 
   localparam CNT_W = `LROC_CNT_W;
@@ -48,6 +55,20 @@ module lroc_mon_chk #(
   assign req_ccol    = m_stamp_req_region[REGION_W-1-:`LROC_CCOL_W];
   assign req_rrow    = m_stamp_req_region[`LROC_RCOL_W+:`LROC_RROW_W];
   assign start_phase = (inj_start_phase == `LROC_PHASE_LAST) ? 4'd0 : inj_start_phase + 4'd1;
+
+  // counters at their limit that see one more event
+  localparam [CNT_W-1:0] CNT_MAX = {CNT_W{1'b1}};
+
+  reg [      11:0] event_full;
+  reg [N_COL-1:0] loss_full;
+
+  always @* begin
+    for (int k = 0; k < 12; k++)
+      event_full[k] = events[k] && (event_counts[k*CNT_W+:CNT_W] == CNT_MAX);
+    for (int k = 0; k < N_COL; k++)
+      loss_full[k] = loss_sample && ({1'b0, loss_counts[k*CNT_W+:CNT_W]} +
+          (CNT_W + 1)'(col_loss[k*`LROC_COL_LOSS_W+:`LROC_COL_LOSS_W]) > (CNT_W + 1)'(CNT_MAX));
+  end
 
   // ---------------------------------------------------------------------------
   // History
@@ -231,6 +252,69 @@ module lroc_mon_chk #(
   assert property (@(posedge clk_per) disable iff (check_off)
       !inj_pulse && inj_pulse_reg |-> (inj_high_reg == {1'b0, inj_width}))
   else $error("injection pulse width differs from INJ_WIDTH");
+
+  // ---------------------------------------------------------------------------
+  // Cover points
+  // ---------------------------------------------------------------------------
+  c_saturated_frames :
+  cover property (@(posedge clk_per) disable iff (check_off) event_full[0]);
+
+  c_saturated_lost :
+  cover property (@(posedge clk_per) disable iff (check_off) event_full[1]);
+
+  c_saturated_tagerr :
+  cover property (@(posedge clk_per) disable iff (check_off) event_full[2]);
+
+  c_saturated_bcerr :
+  cover property (@(posedge clk_per) disable iff (check_off) event_full[3]);
+
+  c_saturated_desync :
+  cover property (@(posedge clk_per) disable iff (check_off) event_full[4]);
+
+  c_saturated_busy :
+  cover property (@(posedge clk_per) disable iff (check_off) event_full[5]);
+
+  c_saturated_correct :
+  cover property (@(posedge clk_per) disable iff (check_off) event_full[6]);
+
+  c_saturated_reqerr :
+  cover property (@(posedge clk_per) disable iff (check_off) event_full[7]);
+
+  c_saturated_timeout :
+  cover property (@(posedge clk_per) disable iff (check_off) event_full[8]);
+
+  c_saturated_stall :
+  cover property (@(posedge clk_per) disable iff (check_off) event_full[9]);
+
+  c_saturated_markerr :
+  cover property (@(posedge clk_per) disable iff (check_off) event_full[10]);
+
+  c_saturated_trunc :
+  cover property (@(posedge clk_per) disable iff (check_off) event_full[11]);
+
+  c_saturated_loss_first :
+  cover property (@(posedge clk_per) disable iff (check_off) loss_full[0]);
+
+  c_saturated_loss_last :
+  cover property (@(posedge clk_per) disable iff (check_off) loss_full[N_COL-1]);
+
+  c_desync_set :
+  cover property (@(posedge clk_per) disable iff (check_off) run_reg && desync && !desync_reg);
+
+  c_desync_cleared :
+  cover property (@(posedge clk_per) disable iff (check_off) run_reg && !desync && desync_reg);
+
+  c_reload_reset :
+  cover property (@(posedge clk_per) disable iff (check_off) reload_write && reload_reset);
+
+  c_reload_bcr :
+  cover property (@(posedge clk_per) disable iff (check_off) reload_write && reload_bcr);
+
+  c_reload_latency :
+  cover property (@(posedge clk_per) disable iff (check_off) reload_write && reload_flush);
+
+  c_inj_auto_trigger :
+  cover property (@(posedge clk_per) disable iff (check_off) inj_trig);
 `endif
 
 endmodule
@@ -259,5 +343,12 @@ bind lroc_mon lroc_mon_chk #(
     .mismatch          (mismatch),
     .clear             (clear),
     .event_counts      (u_cnt.event_flat),
-    .loss_counts       (u_cnt.loss_flat)
+    .loss_counts       (u_cnt.loss_flat),
+    .events            (events),
+    .loss_sample       (sample),
+    .col_loss          (col_loss),
+    .reload_write      (u_stamp.reload_write),
+    .reload_reset      (u_stamp.reload_reset_reg),
+    .reload_bcr        (u_stamp.reload_bcr_reg),
+    .reload_flush      (u_stamp.reload_flush_reg)
 );
