@@ -1,0 +1,588 @@
+// =============================================================================
+// tb_mon.sv : testbench of the monitoring unit
+// =============================================================================
+`include "lroc_defs.vh"
+
+// Expected counts are kept in int and compared with 16-bit reads.
+/* verilator lint_off WIDTHTRUNC */
+/* verilator lint_off WIDTHEXPAND */
+module tb_mon;
+
+  // ---------------------------------------------------------------------------
+  // Clock and sizes
+  // ---------------------------------------------------------------------------
+  // One crossing is ten clk_per cycles of 10 units. Inputs change 1 unit after
+  // a rising edge.
+  localparam int N_COL = 2;
+  localparam int PER_HALF = 5;
+  localparam int MAX_ERRORS = 20;
+  localparam int CNT_MAX = 16'hFFFF;
+  localparam int EVENTS = `LROC_CNT_EVENTS;
+  localparam int ORBIT = 3564;
+  localparam int LATENCY = 10;
+  localparam int STAMPS = 1 << `LROC_STAMP_W;
+
+  // counters in register order from CNT_FRAMES
+  localparam int C_FRAMES = 0;
+  localparam int C_LOST = 1;
+  localparam int C_TAGERR = 2;
+  localparam int C_BCERR = 3;
+  localparam int C_DESYNC = 4;
+  localparam int C_BUSY = 5;
+  localparam int C_CORRECT = 6;
+  localparam int C_REQERR = 7;
+  localparam int C_TIMEOUT = 8;
+  localparam int C_STALL = 9;
+  localparam int C_MARKERR = 10;
+  localparam int C_TRUNC = 11;
+
+  // status bits
+  localparam int ST_DESYNC = 2;
+  localparam int ST_STAMPS = 3;
+
+  logic clk_per;
+
+  initial begin
+    clk_per = 1'b0;
+    forever #(PER_HALF) clk_per = ~clk_per;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Device under test
+  // ---------------------------------------------------------------------------
+  logic                              rst_per;
+  logic                              rst_any_per;
+  logic [         `LROC_PHASE_W-1:0] bx_phase;
+  logic                              bcr;
+  logic                              inject;
+  logic                              bad_frame;
+  logic                              locked;
+  logic                              trig_busy;
+  logic                              trig_lost;
+  logic                              tag_err;
+  logic                              req_err;
+  logic                              timeout;
+  logic [         `LROC_EVCNT_W-1:0] evcnt;
+  logic [           `LROC_TAG_W-1:0] next_tag;
+  logic                              marker_err;
+  logic                              trunc;
+  logic [         `LROC_STAMP_W-1:0] cfg_latency;
+  logic [          `LROC_BCNT_W-1:0] cfg_orbit;
+  logic                              cfg_inj_auto;
+  logic [    `LROC_INJ_COARSE_W-1:0] cfg_inj_coarse;
+  logic [      `LROC_INJ_FINE_W-1:0] cfg_inj_fine;
+  logic [     `LROC_INJ_WIDTH_W-1:0] cfg_inj_width;
+  logic [  `LROC_MON_INTERVAL_W-1:0] cfg_mon_interval;
+  logic [  `LROC_DSY_INTERVAL_W-1:0] cfg_dsy_interval;
+  logic                              latency_written;
+  logic                              orbit_written;
+  logic                              correction;
+  logic                              s_mon_wr_valid;
+  logic                              s_mon_rd_valid;
+  logic [         `LROC_RADDR_W-1:0] s_mon_addr;
+  logic [       `LROC_RDATA16_W-1:0] s_mon_wdata;
+  logic [       `LROC_RDATA16_W-1:0] m_mon_rdata;
+  logic                              m_stamp_req_valid;
+  logic [   `LROC_REGION_ADDR_W-1:0] m_stamp_req_region;
+  logic                              s_stamp_rsp_valid;
+  logic [         `LROC_STAMP_W-1:0] s_stamp_rsp_data;
+  logic [N_COL*`LROC_COL_LOSS_W-1:0] col_loss;
+  logic [                 N_COL-1:0] col_stall;
+  logic [          `LROC_BCNT_W-1:0] bcnt;
+  logic                              bc_err;
+  logic                              desync;
+  logic                              gap;
+  logic                              inj_trig;
+  logic [     `LROC_CW_RELOAD_W-1:0] cw_reload;
+  logic                              inj_pulse;
+  logic                              s_rb_ready;
+  logic                              m_svc_valid;
+  logic [         `LROC_BLOCK_W-1:0] m_svc_block;
+
+  lroc_mon #(
+      .N_COL(N_COL)
+  ) u_mon (
+      .clk_per           (clk_per),
+      .rst_per           (rst_per),
+      .rst_any_per       (rst_any_per),
+      .bx_phase          (bx_phase),
+      .bcr               (bcr),
+      .inject            (inject),
+      .bad_frame         (bad_frame),
+      .locked            (locked),
+      .trig_busy         (trig_busy),
+      .trig_lost         (trig_lost),
+      .tag_err           (tag_err),
+      .req_err           (req_err),
+      .timeout           (timeout),
+      .evcnt             (evcnt),
+      .next_tag          (next_tag),
+      .marker_err        (marker_err),
+      .trunc             (trunc),
+      .cfg_latency       (cfg_latency),
+      .cfg_latency_eff   (cfg_latency),
+      .cfg_orbit         (cfg_orbit),
+      .cfg_inj_auto      (cfg_inj_auto),
+      .cfg_inj_coarse    (cfg_inj_coarse),
+      .cfg_inj_fine      (cfg_inj_fine),
+      .cfg_inj_width     (cfg_inj_width),
+      .cfg_mon_interval  (cfg_mon_interval),
+      .cfg_dsy_interval  (cfg_dsy_interval),
+      .latency_written   (latency_written),
+      .orbit_written     (orbit_written),
+      .correction        (correction),
+      .s_mon_wr_valid    (s_mon_wr_valid),
+      .s_mon_rd_valid    (s_mon_rd_valid),
+      .s_mon_addr        (s_mon_addr),
+      .s_mon_wdata       (s_mon_wdata),
+      .m_mon_rdata       (m_mon_rdata),
+      .m_stamp_req_valid (m_stamp_req_valid),
+      .m_stamp_req_region(m_stamp_req_region),
+      .m_stamp_req_ready (1'b1),
+      .s_stamp_rsp_valid (s_stamp_rsp_valid),
+      .s_stamp_rsp_data  (s_stamp_rsp_data),
+      .col_loss          (col_loss),
+      .col_stall         (col_stall),
+      .bcnt              (bcnt),
+      .bc_err            (bc_err),
+      .desync            (desync),
+      .gap               (gap),
+      .inj_trig          (inj_trig),
+      .cw_reload         (cw_reload),
+      .inj_pulse         (inj_pulse),
+      .s_rb_valid        (1'b0),
+      .s_rb_addr         ('0),
+      .s_rb_data         ('0),
+      .s_rb_ready        (s_rb_ready),
+      .m_svc_valid       (m_svc_valid),
+      .m_svc_block       (m_svc_block),
+      .m_svc_ready       (1'b1)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Bench state
+  // ---------------------------------------------------------------------------
+  string test_name;
+  int    errors;
+  int    checks;
+  int    cycle;
+  int    crossing;
+
+  // traffic modes
+  bit    flood;
+  bit    random_events;
+  bit    mismatch_on;
+  int    bcr_percent;
+  int    loss_flood[N_COL];
+
+  // one-shot requests for the next cycle
+  bit    rd_pending;
+  int    rd_addr;
+  bit    clear_pending;
+  bit    bcr_pending;
+  bit    latency_pending;
+  bit    inject_pending;
+
+  // expected counts and the bench's own reference stamp and bunch state
+  int    expect_events[EVENTS];
+  int    expect_loss[N_COL];
+  int    reference;
+  bit    bcr_seen;
+  int    bcr_crossing;
+  bit    rsp_due;
+
+  // injection observations
+  int    pulse_first_crossing;
+  int    pulse_first_phase;
+  int    pulse_cycles;
+  int    trig_crossing[$];
+
+  // ---------------------------------------------------------------------------
+  // Reporting
+  // ---------------------------------------------------------------------------
+  function automatic void fail(string msg);
+    errors++;
+    if (errors <= MAX_ERRORS) $display("MISMATCH [%s] crossing %0d: %s", test_name, crossing, msg);
+  endfunction
+
+  function automatic void check(bit ok, string msg);
+    checks++;
+    if (!ok) fail(msg);
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Cycle stimulus
+  // ---------------------------------------------------------------------------
+  function automatic bit draw(int percent);
+    return ($urandom_range(0, 99) < percent);
+  endfunction
+
+  function automatic void count(int index, bit event_on);
+    if (event_on && !rst_per) expect_events[index]++;
+  endfunction
+
+  // outputs seen in the cycle that the next edge samples
+  function automatic void observe();
+    if (inj_pulse) begin
+      if (pulse_cycles == 0) begin
+        pulse_first_crossing = crossing;
+        pulse_first_phase    = bx_phase;
+      end
+      pulse_cycles++;
+    end
+    if (inj_trig) trig_crossing.push_back(crossing);
+  endfunction
+
+  function automatic void drive();
+    bit direct[EVENTS];
+    bit sample;
+
+    sample = (bx_phase == 4'd0);
+    foreach (direct[k]) direct[k] = flood || (random_events && draw(25));
+
+    // pulses counted as they come
+    bad_frame  = direct[C_FRAMES];
+    trig_lost  = direct[C_LOST];
+    tag_err    = direct[C_TAGERR];
+    correction = direct[C_CORRECT];
+    req_err    = direct[C_REQERR];
+    timeout    = direct[C_TIMEOUT];
+    marker_err = direct[C_MARKERR];
+    trunc      = direct[C_TRUNC];
+    count(C_FRAMES, bad_frame);
+    count(C_LOST, trig_lost);
+    count(C_TAGERR, tag_err);
+    count(C_CORRECT, correction);
+    count(C_REQERR, req_err);
+    count(C_TIMEOUT, timeout);
+    count(C_MARKERR, marker_err);
+    count(C_TRUNC, trunc);
+
+    // levels counted once per crossing
+    if (sample) begin
+      trig_busy = flood || (random_events && draw(50));
+      col_stall = flood ? '1 : (random_events ? N_COL'($urandom_range(0, (1 << N_COL) - 1)) : '0);
+      for (int c = 0; c < N_COL; c++) begin
+        int loss;
+        loss = flood ? loss_flood[c] : (random_events ? $urandom_range(0, 40) : 0);
+        col_loss[c*`LROC_COL_LOSS_W+:`LROC_COL_LOSS_W] = loss;
+        if (!rst_per) expect_loss[c] += loss;
+      end
+      count(C_BUSY, trig_busy);
+      count(C_STALL, |col_stall);
+    end
+
+    // BCR in the command phase, an error unless a whole number of orbits passed
+    bcr = 1'b0;
+    if (bx_phase == `LROC_PHASE_CMD) begin
+      bcr = bcr_pending || flood || (random_events && draw(bcr_percent));
+      bcr_pending = 1'b0;
+      if (bcr && !rst_per) begin
+        count(C_BCERR, bcr_seen && ((crossing - bcr_crossing) % ORBIT != 0));
+        bcr_seen     = 1'b1;
+        bcr_crossing = crossing;
+      end
+    end
+
+    // stamp check answers, one cycle after the request is taken
+    s_stamp_rsp_valid = 1'b0;
+    if (rsp_due && mismatch_on) begin
+      s_stamp_rsp_valid = 1'b1;
+      s_stamp_rsp_data  = (reference + STAMPS / 2) % STAMPS;
+      rsp_due           = 1'b0;
+      count(C_DESYNC, 1'b1);
+    end
+    if (m_stamp_req_valid) rsp_due = 1'b1;
+
+    // register port
+    s_mon_rd_valid = rd_pending;
+    s_mon_addr     = rd_addr;
+    rd_pending     = 1'b0;
+    s_mon_wr_valid = clear_pending;
+    s_mon_wdata    = 16'd1;
+    if (clear_pending) begin
+      s_mon_addr = `LROC_REG_CNT_CLEAR;
+      foreach (expect_events[k]) expect_events[k] = 0;
+      foreach (expect_loss[c]) expect_loss[c] = 0;
+    end
+    clear_pending = 1'b0;
+
+    latency_written = latency_pending;
+    latency_pending = 1'b0;
+    inject          = inject_pending && (bx_phase == `LROC_PHASE_CMD);
+    if (inject) inject_pending = 1'b0;
+  endfunction
+
+  task automatic step();
+    @(posedge clk_per);
+    if (bx_phase == `LROC_PHASE_LAST) reference = rst_per ? 0 : (reference + 1) % STAMPS;
+    if (rst_per) reference = 0;
+    #1;
+    cycle++;
+    bx_phase = (bx_phase == `LROC_PHASE_LAST) ? 4'd0 : bx_phase + 4'd1;
+    if (bx_phase == 4'd0) crossing++;
+    observe();
+    drive();
+  endtask
+
+  task automatic crossings(int n);
+    repeat (n * `LROC_PHASES) step();
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Register access
+  // ---------------------------------------------------------------------------
+  task automatic read_reg(input int address, output int value);
+    rd_addr    = address;
+    rd_pending = 1'b1;
+    step();
+    step();
+    value = m_mon_rdata;
+  endtask
+
+  task automatic quiet();
+    flood         = 1'b0;
+    random_events = 1'b0;
+    mismatch_on   = 1'b0;
+    crossings(3);
+  endtask
+
+  task automatic check_counters(string when);
+    int value;
+    for (int k = 0; k < EVENTS; k++) begin
+      int want;
+      want = (expect_events[k] > CNT_MAX) ? CNT_MAX : expect_events[k];
+      read_reg(`LROC_REG_CNT_FRAMES + k, value);
+      check(value == want, $sformatf("%s: counter 0x%02h reads %0d, expected %0d", when,
+                                     `LROC_REG_CNT_FRAMES + k, value, want));
+    end
+    for (int c = 0; c < N_COL; c++) begin
+      int want;
+      want = (expect_loss[c] > CNT_MAX) ? CNT_MAX : expect_loss[c];
+      read_reg(`LROC_REG_CNT_LOSS0 + c, value);
+      check(value == want, $sformatf("%s: CNT_LOSS[%0d] reads %0d, expected %0d", when, c, value,
+                                     want));
+    end
+    read_reg(`LROC_REG_CNT_LOSS0 + N_COL, value);
+    check(value == 0, $sformatf("%s: CNT_LOSS[%0d] reads %0d, expected 0", when, N_COL, value));
+  endtask
+
+  function automatic bit all_saturated();
+    foreach (expect_events[k]) if (expect_events[k] < CNT_MAX + 2) return 1'b0;
+    foreach (expect_loss[c]) if (expect_loss[c] < CNT_MAX + 2 * loss_flood[c]) return 1'b0;
+    return 1'b1;
+  endfunction
+
+  task automatic reset_dut();
+    rst_per     = 1'b1;
+    rst_any_per = 1'b1;
+    crossings(3);
+    rst_per     = 1'b0;
+    rst_any_per = 1'b0;
+    bcr_seen    = 1'b0;
+    rsp_due     = 1'b0;
+    foreach (expect_events[k]) expect_events[k] = 0;
+    foreach (expect_loss[c]) expect_loss[c] = 0;
+    crossings(6);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Tests
+  // ---------------------------------------------------------------------------
+  // Every counter is read against the bench's own count, before and after it
+  // saturates and after a clear.
+  task automatic test_counters();
+    int value;
+    reset_dut();
+    mismatch_on   = 1'b1;
+    random_events = 1'b1;
+    crossings(2000);
+    quiet();
+    check_counters("random traffic");
+    read_reg(`LROC_REG_STATUS, value);
+    check(value[ST_DESYNC], "desync status low after stamp mismatches");
+
+    flood       = 1'b1;
+    mismatch_on = 1'b1;
+    while (!all_saturated()) crossings(100);
+    quiet();
+    check_counters("after saturation");
+
+    flood       = 1'b1;
+    mismatch_on = 1'b1;
+    crossings(50);
+    quiet();
+    check_counters("saturated, more events");
+
+    clear_pending = 1'b1;
+    crossings(1);
+    check_counters("after CNT_CLEAR");
+
+    random_events = 1'b1;
+    mismatch_on   = 1'b1;
+    crossings(300);
+    quiet();
+    check_counters("random traffic after the clear");
+  endtask
+
+  // Desync is set by a mismatch and ends one effective latency after the next
+  // reload. Reloads follow a reset, a BCR and a latency write.
+  task automatic test_stamps();
+    int value;
+    reset_dut();
+    read_reg(`LROC_REG_STATUS, value);
+    check(value[ST_STAMPS], "stamps not valid after the reset reload");
+    check(!value[ST_DESYNC], "desync status high after reset");
+
+    mismatch_on = 1'b1;
+    crossings(5);
+    quiet();
+    read_reg(`LROC_REG_STATUS, value);
+    check(value[ST_DESYNC], "desync status low after stamp mismatches");
+
+    bcr_pending = 1'b1;
+    crossings(LATENCY + 4);
+    read_reg(`LROC_REG_STATUS, value);
+    check(!value[ST_DESYNC], "desync status still high one latency after a BCR reload");
+
+    mismatch_on = 1'b1;
+    crossings(3);
+    quiet();
+    read_reg(`LROC_REG_STATUS, value);
+    check(value[ST_DESYNC], "desync status low after new mismatches");
+
+    latency_pending = 1'b1;
+    crossings(LATENCY + 4);
+    read_reg(`LROC_REG_STATUS, value);
+    check(!value[ST_DESYNC], "desync status still high one latency after a latency write");
+
+    quiet();
+    check_counters("stamp checks");
+  endtask
+
+  // With INJ_CTRL[0] set the trigger for crossing P + L is released in
+  // crossing P + L + 5, where P = D + 1 + coarse.
+  task automatic injection(bit auto_trigger, int coarse, int fine, int width);
+    int d;
+    int p;
+    cfg_inj_auto         = auto_trigger;
+    cfg_inj_coarse       = coarse;
+    cfg_inj_fine         = fine;
+    cfg_inj_width        = width;
+    pulse_cycles         = 0;
+    pulse_first_crossing = -1;
+    pulse_first_phase    = -1;
+    trig_crossing.delete();
+
+    inject_pending = 1'b1;
+    while (bx_phase != `LROC_PHASE_CMD || inject_pending) step();
+    d = crossing;
+    p = d + 1 + coarse;
+    crossings(coarse + LATENCY + 20);
+
+    check(pulse_first_crossing == p && pulse_first_phase == fine,
+          $sformatf("injection pulse starts in crossing %0d phase %0d, expected %0d phase %0d",
+                    pulse_first_crossing - d, pulse_first_phase, p - d, fine));
+    check(pulse_cycles == width, $sformatf("injection pulse of %0d cycles, expected %0d",
+                                           pulse_cycles, width));
+    if (auto_trigger) begin
+      check(trig_crossing.size() == 1 && trig_crossing[0] == p + LATENCY + 5,
+            $sformatf("%0d automatic triggers, first in crossing D+%0d, expected one in D+%0d",
+                      trig_crossing.size(), (trig_crossing.size() > 0) ? trig_crossing[0] - d : -1,
+                      p + LATENCY + 5 - d));
+    end else begin
+      check(trig_crossing.size() == 0, "automatic trigger without INJ_CTRL[0]");
+    end
+  endtask
+
+  task automatic test_inject();
+    reset_dut();
+    injection(1'b1, 3, 4, 5);
+    injection(1'b0, 0, 0, 2);
+    injection(1'b1, 7, 9, 1);
+    injection(1'b1, 0, 0, 12);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Test selection
+  // ---------------------------------------------------------------------------
+  initial begin
+    int unsigned seed;
+    errors   = 0;
+    checks   = 0;
+    cycle    = 0;
+    crossing = 0;
+    if (!$value$plusargs("test=%s", test_name)) test_name = "counters";
+    if ($value$plusargs("seed=%d", seed)) void'($urandom(seed));
+    $display("test %s", test_name);
+
+    // reset from time zero, since registers start at random values
+    rst_per          = 1'b1;
+    rst_any_per      = 1'b1;
+    bx_phase         = `LROC_PHASE_LAST;
+    bcr              = 1'b0;
+    inject           = 1'b0;
+    bad_frame        = 1'b0;
+    locked           = 1'b1;
+    trig_busy        = 1'b0;
+    trig_lost        = 1'b0;
+    tag_err          = 1'b0;
+    req_err          = 1'b0;
+    timeout          = 1'b0;
+    evcnt            = '0;
+    next_tag         = '0;
+    marker_err       = 1'b0;
+    trunc            = 1'b0;
+    cfg_latency      = LATENCY;
+    cfg_orbit        = ORBIT;
+    cfg_inj_auto     = 1'b0;
+    cfg_inj_coarse   = '0;
+    cfg_inj_fine     = '0;
+    cfg_inj_width    = '0;
+    cfg_mon_interval = '0;
+    cfg_dsy_interval = 16'd1;
+    latency_written  = 1'b0;
+    orbit_written    = 1'b0;
+    correction       = 1'b0;
+    s_mon_wr_valid   = 1'b0;
+    s_mon_rd_valid   = 1'b0;
+    s_mon_addr       = '0;
+    s_mon_wdata      = '0;
+    s_stamp_rsp_valid = 1'b0;
+    s_stamp_rsp_data = '0;
+    col_loss         = '0;
+    col_stall        = '0;
+    flood            = 1'b0;
+    random_events    = 1'b0;
+    mismatch_on      = 1'b0;
+    bcr_percent      = 20;
+    loss_flood[0]    = 384;
+    loss_flood[1]    = 1000;
+    rd_pending       = 1'b0;
+    rd_addr          = 0;
+    clear_pending    = 1'b0;
+    bcr_pending      = 1'b0;
+    latency_pending  = 1'b0;
+    inject_pending   = 1'b0;
+    reference        = 0;
+    bcr_seen         = 1'b0;
+    bcr_crossing     = 0;
+    rsp_due          = 1'b0;
+
+    case (test_name)
+      "counters": test_counters();
+      "stamps":   test_stamps();
+      "inject":   test_inject();
+      default:    fail({"unknown test ", test_name});
+    endcase
+
+    $display("%s: %0d crossings, %0d checks", test_name, crossing, checks);
+    if (errors == 0 && checks > 0) $display("TEST PASSED");
+    else begin
+      $display("%0d mismatches", errors);
+      $display("TEST FAILED");
+    end
+    $finish;
+  end
+
+endmodule
