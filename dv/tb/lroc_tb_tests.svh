@@ -366,6 +366,31 @@ class lroc_test_region_loss extends lroc_test;
 endclass
 
 // -----------------------------------------------------------------------------
+// Region losses of one core column past the counter's limit
+// -----------------------------------------------------------------------------
+// One pixel of every region of core column 0 fires every other crossing. A
+// region is full after six hits, and at the largest latency nothing expires
+// during the run, so each later hit is lost (384 per round).
+class lroc_test_loss_saturation extends lroc_test;
+  function new();
+    super.new("loss_saturation");
+    budget = 3000;
+  endfunction
+
+  virtual function void build();
+    int h;
+    int rounds;
+    latency = `LROC_LATENCY_MAX;
+    h       = env.setup(latency);
+    rounds  = 200;
+    void'($value$plusargs("ROUNDS=%d", rounds));
+    for (int k = 0; k < rounds; k++)
+      for (int col = 0; col < 8; col += 2)
+        for (int row = 0; row < 192; row += 2) env.hit(col, row, h + 2 * k, 1);
+  endfunction
+endclass
+
+// -----------------------------------------------------------------------------
 // Largest latency
 // -----------------------------------------------------------------------------
 class lroc_test_latency_max extends lroc_test;
@@ -587,6 +612,7 @@ class lroc_tests;
       "pixel_mask":      begin lroc_test_pixel_mask t = new; return t; end
       "colmask":         begin lroc_test_colmask t = new; return t; end
       "region_loss":     begin lroc_test_region_loss t = new; return t; end
+      "loss_saturation": begin lroc_test_loss_saturation t = new; return t; end
       "latency_max":     begin lroc_test_latency_max t = new; return t; end
       "consecutive":     begin lroc_test_consecutive t = new; return t; end
       "reset_periphery": begin reset_test = new(1'b1); return reset_test; end
