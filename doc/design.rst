@@ -422,7 +422,8 @@ Total                       1,564 / 1,564 100.0   639 / 640     99.8
 =========================== ============= ======= ============= =========
 
 The missed branch is the saturation arm of the 16-bit column loss counter (``lroc_mon_cnt.v`` line
-64), which no test runs long enough to fill. The builder's saturating truncated count is reached by
+64), which no test then ran long enough to fill. Two tests added since reach it in single runs in
+the coverage models, 24 times in ``top2_err_loss_saturation`` and 130,408 times in ``mon_counters``. The builder's saturating truncated count is reached by
 its unit tests.
 
 6.3 Exclusions
@@ -465,8 +466,56 @@ Cover point                  Case                                               
 ============================ ============================================================== =======
 
 The ``c_tot_at_expiry`` count comes from the region tests alone, run after the point was redefined.
-The command decoder, monitoring and event builder carry no cover points yet, so lock loss inside a
-trigger frame and a bunch-counter reset with triggers in flight are shown by their tests only.
+
+The command decoder, monitoring, event builder and lane dealer carry the points below. They were
+added after the run of section 6.2, so their hits come from single runs of the named tests in the
+coverage models (the flat two-column model and the monitoring and event-builder testbenches), not
+from ``make coverage``. Each point is reached by the test given, and most by others as well.
+
+================================ ================================================== ================================ ==============
+Cover point                      Case                                               Test                             Hits
+================================ ================================================== ================================ ==============
+``c_lock_gained``                Decoder locks                                      ``top2_err_lock_loss``           2
+``c_lock_offset_0``              Lock on a frame that starts on ``cmd_i[3]``        ``top2_err_lock_loss``           2
+``c_lock_offset_1``              Lock on a frame that starts on ``cmd_i[2]``        ``top2_svc_lanes_off9``          1
+``c_lock_offset_2``              Lock on a frame that starts on ``cmd_i[1]``        ``top2_consecutive_off14_sim``   1
+``c_lock_offset_3``              Lock on a frame that starts on ``cmd_i[0]``        ``top2_consecutive_off7_sim``    1
+``c_unlock_bad_frames``          Lock lost at the eighth bad frame                  ``top2_err_lock_loss``           1
+``c_unlock_reset``               Lock lost to a periphery reset                     ``top2_err_reset_periphery``     1
+``c_write_abort``                Register write aborted in a data slot              ``top2_err_flags_counters``      1
+``c_code_trigger``               Trigger frame executed                             ``top2_err_clear_request``       115
+``c_code_read_req``              Read request executed                              ``top2_err_clear_request``       89
+``c_code_clear``                 Clear executed                                     ``top2_err_clear_request``       32
+``c_code_bcr``                   BCR executed                                       ``top2_err_bcr_inflight``        6
+``c_code_ecr``                   ECR executed                                       ``top2_err_bcr_inflight``        1
+``c_code_reg_write``             Register write frame executed                      ``top2_err_flags_counters``      8
+``c_code_reg_read``              Register read executed                             ``top2_err_bcr_inflight``        23
+``c_code_inject``                Injection executed                                 ``top2_svc_inj_pulse``           21
+``c_code_data``                  Data frame taken in a write                        ``top2_err_flags_counters``      14
+``c_code_sync``                  Sync frame decoded while locked                    ``top2_err_desync_resync``       1,068
+``c_saturated_*`` (12 points)    Event at 0xFFFF, one point per event counter       ``mon_counters``                 131 to 592,052
+``c_saturated_loss_first``       Losses of column 0 overflow its counter            ``top2_err_loss_saturation``     24
+``c_saturated_loss_last``        Losses of the last column overflow its counter     ``mon_counters``                 65,225
+``c_desync_set``                 Desync raised                                      ``top2_err_desync_resync``       1
+``c_desync_cleared``             Desync ended after a reload                        ``top2_err_desync_resync``       1
+``c_reload_reset``               Stamp reload after a reset                         ``top2_err_flags_counters``      2
+``c_reload_bcr``                 Stamp reload after a BCR                           ``top2_err_bcr_inflight``        6
+``c_reload_latency``             Stamp reload after a latency write                 ``top2_err_flags_counters``      2
+``c_inj_auto_trigger``           Automatic injection trigger released               ``top2_svc_inj_pulse``           7
+``c_hit_cap_trunc``              Event truncated at the hit cap                     ``top2_err_hit_cap``             21
+``c_hold_padding``               Partial block padded after ``PACK_HOLD``           ``top2_err_desync_resync``       28
+``c_events_share_block``         Header placed behind the previous trailer          ``top2_err_hit_cap``             28
+``c_lanes_1``                    Data block dealt with one lane active              ``top2_err_hit_cap``             150
+``c_lanes_2``                    Data block dealt with two lanes active             ``top2_svc_lanes``               48
+``c_lanes_3``                    Data block dealt with three lanes active           ``top2_svc_lanes``               44
+``c_lanes_4``                    Data block dealt with four lanes active            ``top2_svc_lanes``               118
+================================ ================================================== ================================ ==============
+
+Most event counters take one event per crossing or per frame at best, so 65,535 of them are far beyond
+a short two-column run, and ``CNT_MARKERR`` has no cause at the ports. Their saturation points are
+therefore reached in the monitoring unit tests, which drive the counter inputs directly and read
+every counter through the register port against the testbench's own count. The lane-count points sit in their own checker on the lane dealer,
+because the event builder does not see ``LANES``.
 
 7 Layout
 ========

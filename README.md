@@ -59,7 +59,7 @@ sees the registers through `sw/lroc_regs.h`.
 | `rtl/` | RTL, the shared header `lroc_defs.vh`, file lists `lroc_chip.f` (32 columns) and `lroc_layout.f` (2 columns), lint waivers |
 | `rtl/lib/` | wrappers for synchronizers, arrays, FIFOs and voted registers |
 | `dv/tb/` | top-level testbench: clock model, controller, sensor model, lane receiver, reference model, scoreboard and tests, with file lists for the checkers |
-| `dv/unit/` | testbenches of the region, of the core column with its end-of-column FIFO, of the trigger table and of the event builder |
+| `dv/unit/` | testbenches of the region, of the core column with its end-of-column FIFO, of the trigger table, of the event builder and of the monitoring unit |
 | `dv/checkers/` | bound assertion checkers |
 | `dv/mutants/` | drawn RTL faults, the script that runs them and the equivalence proofs of three rows |
 | `dv/coverage/` | the line and branch coverage run and its exclusions |
@@ -226,8 +226,9 @@ The figures below come from the last run, which failed on two time-outs (see the
 
 ### Suite
 
-The suite has 180 tests: unit tests of the region, the core column with its end-of-column FIFO, the
-trigger table and the event builder in Verilator and the simulator, 54 two-column and 21 full-matrix
+The suite has 184 tests: unit tests of the region, the core column with its end-of-column FIFO, the
+trigger table and the event builder in Verilator and the simulator, of the monitoring unit in
+Verilator, 55 two-column and 21 full-matrix
 top-level tests in the simulator with the checkers bound, 2 full-matrix top-level tests in Verilator,
 and the 8 target runs. `make test` starts the longest runs first and builds the Verilator models beside them, one per
 top, file list and build arguments. The simulator compiles each test for itself (about 8 s on the full
@@ -280,9 +281,11 @@ Every feature not yet built, test not yet passing and check not yet run is liste
   its region ports, where the timing report shows +1,298.7 ps and the column's layout +762.0 ps.
 - `make coverage` fails and runs outside CI. In its last run `ccol_random_1` and `ccol_random_2`
   reached their 900 s limit in the unoptimized coverage model on a loaded machine (both pass in
-  `make test`), and the run takes about half an hour on its own. The saturation arm of the 16-bit
-  column loss counter is not reached by any test. The command decoder, the monitoring and the event
-  builder have no cover points yet.
+  `make test`), and the run takes about half an hour on its own. That run predates the 45 cover points
+  of the command decoder, monitoring, event builder and lane dealer and the two tests that fill the
+  16-bit column loss counter (`mon_counters`, `top2_err_loss_saturation`). Each of these points and
+  the counter's saturation arm were hit in single runs of the tests in the coverage models, not in
+  `make coverage` (design document section 6.4).
 - `make pnr-equiv` fails. It proves the routed region (1,526 cells) and the routed periphery (91,513
   cells, the core columns compared at their pins) equal to their RTL, but the proof of the routed core
   column (616,291 cells, flattened by the flow with its 384 regions) ended without a verdict after
