@@ -43,6 +43,58 @@ if {[file exists $drc_file]} {
 }
 
 # -----------------------------------------------------------------------------
+# Port delays
+# -----------------------------------------------------------------------------
+# Every port but a clock needs a minimum and a maximum delay. The constraints
+# are written out and read back, because the timer keeps no list of them. A
+# delay written without -min or -max holds for both.
+set sdc_copy [file join $::env(REPORTS_DIR) checks_ports.sdc]
+write_sdc -no_timestamp $sdc_copy
+set sdc_file [open $sdc_copy r]
+set sdc_text [read $sdc_file]
+close $sdc_file
+array set port_delays {}
+foreach line [split [string map {"\\\n" " "} $sdc_text] "\n"] {
+  if {![regexp {^set_(input|output)_delay\s} $line]} {
+    continue
+  }
+  if {![regexp {\[get_ports \{([^\}]*)\}\]} $line -> names] &&
+      ![regexp {\[get_ports ([^\s\]]+)\]} $line -> names]} {
+    continue
+  }
+  set kinds {min max}
+  if {[string first " -min" $line] >= 0} {
+    set kinds min
+  } elseif {[string first " -max" $line] >= 0} {
+    set kinds max
+  }
+  foreach name $names {
+    foreach kind $kinds {
+      set port_delays($name,$kind) 1
+    }
+  }
+}
+set clock_ports {}
+foreach clock [all_clocks] {
+  foreach source [get_property $clock sources] {
+    lappend clock_ports [get_full_name $source]
+  }
+}
+set timed_ports 0
+set data_ports 0
+foreach port [$block getBTerms] {
+  set name [$port getName]
+  if {[$port getSigType] in {POWER GROUND} || $name in $clock_ports} {
+    continue
+  }
+  incr data_ports
+  if {[info exists port_delays($name,min)] && [info exists port_delays($name,max)]} {
+    incr timed_ports
+  }
+}
+puts $checks "ports $timed_ports $data_ports"
+
+# -----------------------------------------------------------------------------
 # Slack per corner
 # -----------------------------------------------------------------------------
 foreach corner $::env(CORNERS) {

@@ -1,5 +1,5 @@
 # =============================================================================
-# config.mk : layout settings of the region and periphery blocks
+# config.mk : layout settings of the three layout blocks
 # =============================================================================
 
 # -----------------------------------------------------------------------------
@@ -23,12 +23,17 @@ export BC_LIB_FILES   = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 # -----------------------------------------------------------------------------
 # Floorplan
 # -----------------------------------------------------------------------------
+# The region is also the block that the core column places 384 times, so it
+# keeps to M2-M5 with the block grid and its pins, which leaves M6 and above
+# over it to the column.
 ifeq ($(DESIGN_NICKNAME),region)
 export DESIGN_NAME       = lroc_region
-export CORE_UTILIZATION  = 40
+export CORE_UTILIZATION  = 50
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN       = 2
-export PLACE_DENSITY     = 0.60
+export PLACE_DENSITY     = 0.65
+export PDN_TCL           = $(PLATFORM_DIR)/openRoad/pdn/BLOCK_grid_strategy.tcl
+export MAX_ROUTING_LAYER = M5
 endif
 
 # The periphery netlist holds the two core columns as empty modules, whose
@@ -42,14 +47,24 @@ export PLACE_DENSITY     = 0.60
 export POST_SYNTH_TCL    = $(LAYOUT_DIR)column_ports.tcl
 endif
 
-# The core column's 10,752 pixel-facing ports fill about a third of the M4 and
-# M5 tracks at the edges of this die.
+# The core column is its base logic around 384 copies of the routed region,
+# which come in as one macro (abstract LEF and a timing model per corner)
+# written from the region block. REGION_DIR points at that block's results.
+# The core gives the array of region_array.tcl a pitch of 29 um, which leaves
+# 6 um channels between the 23 um regions.
 ifeq ($(DESIGN_NICKNAME),ccol)
-export DESIGN_NAME       = lroc_ccol
-export CORE_UTILIZATION  = 40
-export CORE_ASPECT_RATIO = 1
-export CORE_MARGIN       = 2
-export PLACE_DENSITY     = 0.60
+export DESIGN_NAME         = lroc_ccol
+export PDN_TCL             = $(PLATFORM_DIR)/openRoad/pdn/BLOCKS_grid_strategy.tcl
+export ADDITIONAL_LEFS     = $(REGION_DIR)/lroc_region.lef
+export ADDITIONAL_GDS      = $(REGION_DIR)/6_final.gds
+export WC_LIB_FILES        = $(WC_NLDM_LIB_FILES) $(REGION_DIR)/lroc_region_WC.lib
+export BC_LIB_FILES        = $(BC_NLDM_LIB_FILES) $(REGION_DIR)/lroc_region_BC.lib
+export MACRO_PLACEMENT_TCL = $(LAYOUT_DIR)region_array.tcl
+export MACRO_PLACE_HALO    = 2 2
+export MAX_ROUTING_LAYER   = M7
+export PLACE_DENSITY       = 0.60
+export DIE_AREA            = 0 0 470 702
+export CORE_AREA           = 3 3 467 699
 endif
 
 # -----------------------------------------------------------------------------

@@ -20,6 +20,8 @@ def block_lines(block_dir, block):
             continue
         if words[0] == "nets" and len(words) == 3:
             found["nets"] = (int(words[1]), int(words[2]))
+        elif words[0] == "ports" and len(words) == 3:
+            found["ports"] = (int(words[1]), int(words[2]))
         elif words[0] == "drc" and len(words) == 2:
             found["drc"] = int(words[1])
         elif words[0] in ("setup", "hold") and len(words) == 3:
@@ -32,6 +34,11 @@ def block_lines(block_dir, block):
         yield "routed nets", f"{routed} of {total}", routed == total and total > 0
     else:
         yield "routed nets", "missing", False
+    if "ports" in found:
+        timed, total = found["ports"]
+        yield "port delays", f"{timed} of {total} min and max", timed == total and total > 0
+    else:
+        yield "port delays", "missing", False
     if "drc" in found:
         yield "router DRC", str(found["drc"]), found["drc"] == 0
     else:
