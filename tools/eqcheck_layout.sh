@@ -19,8 +19,15 @@ here=$(dirname "$0")
 equiv=$pnr/equiv
 mkdir -p "$equiv"
 
-status=0
+# The region goes first, since the core column's proof rests on it.
+ordered=()
 for block in "${blocks[@]}"; do
+  [[ $block == region ]] && ordered=(region "${ordered[@]}") || ordered+=("$block")
+done
+
+status=0
+region_result=none
+for block in "${ordered[@]}"; do
   start=$SECONDS
   results=$pnr/$block/results/asap7/$block/base
   netlist=$results/6_final.v
@@ -41,8 +48,23 @@ for block in "${blocks[@]}"; do
         "$equiv/region" "$budget" clk_bx - -- "${libs[@]}" > "$log" 2>&1
       ;;
     ccol)
-      bash "$here/eqcheck_unit.sh" lroc_ccol "$chip_list" "$netlist" top - \
-        "$equiv/ccol" "$budget" clk_bx - -- "${libs[@]}" > "$log" 2>&1
+      # The regions of the routed column are the region block's macro, so the
+      # column base is proved with them as black boxes, and the region's own
+      # proof in this run covers their cells.
+      regions=$(grep -Ec '^ +lroc_region ' "$netlist")
+      if grep -Eq '^module lroc_region\b' "$netlist"; then
+        echo "eqcheck lroc_ccol: FAIL (regions not kept as macros)" > "$log"
+        false
+      elif ((regions != 384)); then
+        echo "eqcheck lroc_ccol: FAIL ($regions region macros, expected 384)" > "$log"
+        false
+      elif [[ $region_result != PASS ]]; then
+        echo "eqcheck lroc_ccol: FAIL (region macro not proved in this run)" > "$log"
+        false
+      else
+        bash "$here/eqcheck_unit.sh" lroc_ccol "$chip_list" "$netlist" top - \
+          "$equiv/ccol" "$budget" clk_bx lroc_region -- "${libs[@]}" > "$log" 2>&1
+      fi
       ;;
     periphery)
       # The core columns are put back as black boxes at the cut, and trim_o and
@@ -66,6 +88,7 @@ for block in "${blocks[@]}"; do
 
   result=PASS
   ((proof == 0)) || { result=FAIL; status=1; }
+  [[ $block == region ]] && region_result=$result
   echo "$block: $result ($cells cells, $((SECONDS - start)) s, $(tail -1 "$log"))"
 done
 exit $status

@@ -79,15 +79,24 @@ PNR_SDC_ccol      := syn/lroc_ccol.sdc
 PNR_SYNTH = TMPDIR=/tmp NPROC=$(PNR_CORES) gatesyn tools/synth.tcl $(1) $(PNR_DIR)/synth \
             $(LIST_chip) $(2) $(3) $(SYN_LIBS) > $(PNR_DIR)/synth/$(1).log 2>&1
 
-# The periphery's netlist is followed by an empty core column module.
+# The periphery's netlist is followed by an empty core column module. The
+# core column's netlist is its own module alone, whose regions the flow takes
+# as the region block's macro.
 PNR_NETLISTS_region    := $(PNR_DIR)/synth/region.v
 PNR_NETLISTS_periphery := $(PNR_DIR)/synth/periphery.v $(PNR_DIR)/synth/lroc_ccol_empty.v
-PNR_NETLISTS_ccol      := $(PNR_DIR)/synth/ccol.v
+PNR_NETLISTS_ccol      := $(PNR_DIR)/synth/ccol_base.v
+PNR_REGION_RESULTS     := $(CURDIR)/$(PNR_DIR)/region/results/asap7/region/base
 
+# block, then make targets of the flow (all steps when none is given)
 PNR_FLOW = $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/pnr/config.mk \
            DESIGN_NICKNAME=$(1) WORK_HOME=$(CURDIR)/$(PNR_DIR)/$(1) \
            SYNTH_NETLIST_FILES="$(addprefix $(CURDIR)/,$(PNR_NETLISTS_$(1)))" \
-           OPENROAD_EXE=$$(command -v laypnr) NUM_CORES=$(PNR_CORES)
+           REGION_DIR=$(PNR_REGION_RESULTS) \
+           OPENROAD_EXE=$$(command -v laypnr) NUM_CORES=$(PNR_CORES) $(2)
+
+# The flow redoes every step on each call unless its netlist is marked old.
+PNR_ABSTRACT = $(foreach file,1_2_yosys.v 1_2_yosys.sdc,-o $(PNR_REGION_RESULTS)/$(file)) \
+               generate_abstract
 
 .PHONY: pnr $(PNR_ALL_BLOCKS:%=pnr-%)
 
@@ -99,15 +108,26 @@ pnr:
 	python3 pnr/layout_summary.py $(PNR_DIR) $(PNR_BLOCKS) || status=1; \
 	exit $$status
 
+# The region block also writes the macro views that the core column places:
+# an abstract LEF and a timing model at each corner. The core column therefore
+# needs the region's layout, and its synthesis reads the region's netlist.
 $(PNR_ALL_BLOCKS:%=pnr-%): pnr-%:
 	@test -n "$(FLOW_HOME)" || { echo "pnr: FLOW_HOME is not set"; exit 1; }
 	@rm -rf $(PNR_DIR)/$* && mkdir -p $(PNR_DIR)/synth $(PNR_DIR)/$*
-	$(if $(filter ccol,$*),$(call PNR_SYNTH,region,$(PNR_SDC_region),-))
-	$(call PNR_SYNTH,$*,$(PNR_SDC_$*),$(if $(filter ccol,$*),$(PNR_DIR)/synth/region.v,-))
+	@if [[ $* == ccol && ! -f $(PNR_REGION_RESULTS)/lroc_region_BC.lib ]]; then \
+	  echo "pnr-ccol: no region macro in $(PNR_REGION_RESULTS), run make pnr-region first"; \
+	  exit 1; \
+	fi
+	$(if $(filter ccol,$*),,$(call PNR_SYNTH,$*,$(PNR_SDC_$*),-))
+	$(if $(filter ccol,$*),$(call PNR_SYNTH,$*,$(PNR_SDC_$*),$(PNR_DIR)/synth/region.v))
+	$(if $(filter ccol,$*),awk '$$1 == "module" {keep = ($$2 ~ /^lroc_ccol([^A-Za-z0-9_]|$$)/)} keep' \
+	  $(PNR_DIR)/synth/ccol.v > $(PNR_DIR)/synth/ccol_base.v)
 	yosys -q -p "read_verilog -lib -Irtl rtl/lroc_ccol.v; \
 	  write_verilog -noattr -blackboxes $(PNR_DIR)/synth/lroc_ccol_empty.v" > /dev/null
 	@start=$$SECONDS; \
-	$(call PNR_FLOW,$*) > $(PNR_DIR)/$*/flow.log 2>&1; status=$$?; \
+	{ $(call PNR_FLOW,$*) && \
+	  $(if $(filter region,$*),$(call PNR_FLOW,$*,$(PNR_ABSTRACT)),true); } \
+	  > $(PNR_DIR)/$*/flow.log 2>&1; status=$$?; \
 	echo "$$((SECONDS - start))" > $(PNR_DIR)/$*/seconds; \
 	tail -5 $(PNR_DIR)/$*/flow.log; exit $$status
 
