@@ -477,16 +477,34 @@ trigger frame and a bunch-counter reset with triggers in flight are shown by the
 ``make pnr`` synthesizes the blocks of the two-column layout build and places and routes each one
 with the OpenROAD flow scripts on the ASAP7 platform (RVT cells), from ``pnr/config.mk`` and
 ``pnr/lroc_layout.sdc``. It runs outside CI. A matrix of two core columns holds about 1.1 million
-cells, far past the 40,000-cell limit for a whole block, so the build is laid out unit by unit in
-three blocks. The region and the core column (with its 384 regions) are laid out whole, and the
-periphery is the two-column top with both core columns cut out at their pins.
+cells, far past the 40,000-cell limit for a whole block, so the build is laid out in three blocks,
+in this order: the region, the core column, and the periphery, which is the two-column top with both
+core columns cut out at their pins.
+
+The region is laid out whole and is then used as a hard block. It is routed on M2 to M5 only, with
+the block power grid of the platform (M1 and M2 rails, M5 straps and an M4 and M5 ring, power pins
+on M5), so M6 and M7 stay free over it. After routing, the flow writes its macro views from the
+routed design: an abstract LEF, in which every layer that the region uses is blocked over its whole
+area, and a timing model for each of WC and BC, taken with the extracted
+parasitics and the propagated clock tree of the routed region. The region die is 23.0 um square.
+
+The core column is its base logic (the synthesized ``lroc_ccol`` without the region module) around
+384 instances of the region macro. ``pnr/region_array.tcl`` places the macros in an array of 16 by
+24 at a pitch of 32 um before any cell is placed. The 96 region rows are folded into four stacks of
+24, side by side, so region row ``r`` and column ``c`` go to array column ``(r / 24) * 4 + c`` and
+array row ``r % 24``. The channels of about 9 um between the macros hold the base logic and its
+wiring, and signals are routed on M2 to M7. The column grid has M5 and M6 straps and connects to the
+M5 straps of each region. The die is 528 x 784 um with an 8 um margin around the array, and its
+10,752 pixel-facing ports are placed on its edges by the flow, on M6 and M7, so that the pixel nets
+cross the array above the regions. Every region instance is the same routed block, so no step of
+the column can resize or buffer a region's inside. The column skips the repair on global routes,
+because placement has already buffered its long nets and that repair ran out of memory on the
+shared machine.
 
 The periphery is synthesized with the core column as a black box and read by the flow with an empty
 column module. ``pnr/column_ports.tcl`` then gives every column pin that reaches a periphery cell a
 block port (``col0_cw_i[3]``, for example), one per net, and removes the 3,072 ``disc_i`` ports,
-which reach no periphery cell. The pixel-facing pins therefore belong to the column. Its die is
-sized by a utilization of 40%, at which its 10,752 pixel-facing ports fill about a third of the M4
-and M5 tracks at the edges.
+which reach no periphery cell. The pixel-facing pins therefore belong to the column.
 
 7.2 Constraints
 ---------------
@@ -511,26 +529,40 @@ whose edges the PLL aligns with those of the other.
 7.3 Checks
 ----------
 
-``pnr/checks.tcl`` runs at the end of the flow and records the routed nets, the router's violations
-and the worst setup and hold slack of each corner. ``make pnr`` prints one line per block and check
+``pnr/checks.tcl`` runs at the end of the flow and records the routed nets, the router's violations,
+the ports that carry both a minimum and a maximum delay, and the worst setup and hold slack of each
+corner. The port delays are read back from the constraints that the flow holds at the end, and
+every port but a clock must have both. ``make pnr`` prints one line per block and check
 and fails on any negative slack, unrouted net or violation, and on a record that is missing or not
-understood. The run below used three cores and took 32 minutes in all, with the synthesis runs.
+understood. The runs below are of the RTL at commit ``997c2ca``. They used three cores of a machine
+that other jobs loaded to between 35 and 60 runnable tasks on 8 cores, so their times are several
+times those of an idle machine.
 
-=========== ======= ============= ====== =============== === ======== ======== ======= =======
-Block       Cells   Die (um)      Time   Routed nets     DRC Setup WC Setup BC Hold WC Hold BC
-=========== ======= ============= ====== =============== === ======== ======== ======= =======
-Region      1,368   25.2 x 25.2   63 s   1,613/1,613     0   1412.2   1458.5   61.7    28.3
-Periphery   87,192  181.0 x 181.0 209 s  92,131/92,131   0   63.4     273.0    65.2    28.8
-Core column 540,425 426.1 x 426.1 1527 s 626,721/626,721 0   762.0    1197.4   46.2    18.3
-=========== ======= ============= ====== =============== === ======== ======== ======= =======
+=========== ======= ============= ====== =============== ======= === ======== ======== ======= =======
+Block       Cells   Die (um)      Time   Routed nets     Ports   DRC Setup WC Setup BC Hold WC Hold BC
+=========== ======= ============= ====== =============== ======= === ======== ======== ======= =======
+Region      1,368   23.0 x 23.0   137 s  1,614/1,614     131/131 0   1411.8   1458.3   62.9    28.6
+Periphery   87,192  181.1 x 181.1 1180 s 92,131/92,131   386/386 0   63.4     273.0    65.2    28.8
+Core column 15,113  528.0 x 784.0 --     not routed      --      --  --       --       --      --
+=========== ======= ============= ====== =============== ======= === ======== ======== ======= =======
 
-Cells are counted in the synthesized netlist and slacks are in ps. The time is that of the flow
-after synthesis, with three cores for the region and the core column and two for the periphery. The
-periphery first missed setup at WC by 50.0 ps on the path from the voted latency register through
-the adder of ``cfg_latency_eff`` to the core column's ``latency_eff`` port. The sum now leaves
-``lroc_cfg`` from a register. The periphery row above is the run after that change and after the
-builder's change to the matrix-reset flag of the trailer. The region and core column rows are from
-the run before both, which changed neither block.
+Cells are counted in the synthesized netlist (for the core column, its base logic beside the 384
+region macros) and slacks are in ps. The time is that of the flow after synthesis. The region was
+run before the port check was added to ``pnr/checks.tcl``, and its port count comes from the same
+check run afterwards on its routed database. The periphery first missed setup at WC by 50.0 ps on
+the path from the voted latency register through the adder of ``cfg_latency_eff`` to the core
+column's ``latency_eff`` port, and the sum now leaves ``lroc_cfg`` from a register.
+
+The core column has not yet been laid out to the end with the region macros. The first attempt used
+a 29 um pitch, a die of 470 x 702 um and ports on M4 and M5. It placed with +58.5 ps of setup
+slack and passed clock tree synthesis with +26.6 ps, but global routing ended 23,926 tracks over
+the derated capacity, with 2.1% of the die over what detailed routing can fill (117% at worst, in
+the middle of the die). The repair on the global routes then ran for over 20 minutes and was
+stopped by the machine's out-of-memory handler. The second attempt, the settings now in
+``pnr/config.mk``, uses a 32 um pitch, a die of 528 x 784 um, ports on M6 and M7, and no repair on
+global routes. It passed clock tree synthesis with +93.2 ps of setup and +34.8 ps of hold slack,
+and its global routing was still reducing its overflow (65,770 tracks over the derated capacity
+after 832,165 at the first routes) when these figures were taken.
 
 Beside the conditional timing groups from A to Y that both libraries give the XOR2 and XNOR2
 cells, the platform's FF library has one more without a condition. The timer passes that group by
@@ -544,11 +576,13 @@ of that block, outside CI. A block passes only on an equivalent verdict. A block
 netlist, a proof that cannot run and a proof left undecided within its budget (3,600 s by default)
 all fail. The commands are described in ``tools/README.rst``.
 
-The region is proved against ``lroc_region``. The core column is proved whole, with its 384
-regions, against ``lroc_ccol``. The flow flattens the column, and the buffers and resized cells that
-it adds belong to no region, so the routed column has no region pins at which a region could be a
-black box. Every region instance is proved in place instead, and the region block is also proved on
-its own.
+The region is proved against ``lroc_region``. The core column is proved as its base logic against
+``lroc_ccol``, with ``lroc_region`` a black box on both sides, so the 384 region macros are compared
+at their pins. The cells inside the macros are those of the routed region, whose netlist, abstract
+and timing models are all written from one routed database, and the region proof covers them. The
+column proof therefore fails when the region proof of the same run has not passed, when the routed
+column holds a region module of its own (the regions were not kept as macros), or when it holds
+other than 384 region macros.
 
 The periphery is proved against the two-column top of ``rtl/lroc_layout.f`` with ``lroc_ccol`` as a
 black box, so the core columns are compared at their pins. The routed periphery lacks the column
@@ -566,23 +600,24 @@ control rule off, and glitches on clocks and resets and the crossings between th
 checked.
 
 Tie cells, buffers and resized cells are read with their Liberty functions. The flow's netlist
-leaves out the filler, tap and decap cells, which have no function. The results of one run are
-listed in the following table. Cells are counted in the routed netlists, with the cells that the
-flow adds, and times are wall times on a shared machine, with one thread for the region and the
-periphery.
+leaves out the filler, tap and decap cells, which have no function. The results of one run of
+``make pnr-equiv PNR_BLOCKS="region periphery"`` on the layouts of section 7.3 are listed in the
+following table. Cells are counted in the routed netlists, with the cells that the flow adds, and
+times are wall times with three threads on the loaded machine.
 
 =========== ======= =============================================== ========== =======
 Block       Cells   Proof                                           Result     Time
 =========== ======= =============================================== ========== =======
-Region      1,526   ``lroc_region``                                 Equivalent 3 s
-Periphery   91,513  Two-column top, 2 core columns as black boxes   Equivalent 51 s
-Core column 616,291 ``lroc_ccol`` with its 384 regions              No answer  2,694 s
+Region      1,527   ``lroc_region``                                 Equivalent 5 s
+Periphery   91,831  Two-column top, 2 core columns as black boxes   Equivalent 166 s
+Core column --      Column base, 384 regions as black boxes         Not run    --
 =========== ======= =============================================== ========== =======
 
-The core column proof ran with three threads and a budget of 2,700 s and fails. It ended without a
-verdict, with 133 compare points undecided, among them bits 11 to 18 of ``m_hit_data``, and found
-no difference. A proof of the column with a larger budget, or one that first matches the registers
-of each region in place, has not been run.
+The routed core column is not yet available, so its proof has not been run and ``make pnr-equiv``
+over all three blocks fails. The same proof was run on the synthesized column base (15,113 cells,
+the module that the layout reads) with the 384 regions as black boxes, and it was equivalent in
+641 s with two threads. The earlier flat column, 616,291 routed cells with its regions, ended
+without a verdict after 2,694 s.
 
 To show that the periphery proof can fail, two copies of its netlist were changed. In the first, bits
 0 and 1 of ``cw_i`` at the pins of core column 0 were swapped, and the checker reported the copy not

@@ -171,27 +171,29 @@ property is also a concurrent assertion of its bound checker, which runs in the 
 
 ### Layout
 
-`make pnr` lays out the two-column build unit by unit, because its matrix holds about 1.1 million
-cells: the region (1,368 cells) and the core column with its 384 regions (540,425 cells) whole, and
-the periphery (87,192 cells) as the two-column top with both core columns cut out at their pins. All
-three come from one config (`pnr/config.mk`) and one SDC (`pnr/lroc_layout.sdc`), which reuses the
+`make pnr` lays out the two-column build in three blocks, because its matrix holds about 1.1 million
+cells: the region (1,368 cells), the core column, and the periphery (87,192 cells) as the two-column
+top with both core columns cut out at their pins. The routed region is also a hard macro, and the
+core column is its base logic (15,113 cells) around an array of 384 copies of that macro. All three
+come from one config (`pnr/config.mk`) and one SDC (`pnr/lroc_layout.sdc`), which reuses the
 constraints in `syn/`. Synthesis makes each block's netlist, and the router then runs the OpenROAD
 flow scripts on ASAP7 and times both corners after routing, WC (SS, 0.63 V, 100 C) and BC (FF,
 0.77 V, 25 C). Slacks are in ps.
 
 | Block | Cells | Die (um) | Routed nets | Router violations | Setup WC | Setup BC | Hold WC | Hold BC |
 |---|---|---|---|---|---|---|---|---|
-| Region | 1,368 | 25.2 x 25.2 | 1,613 of 1,613 | 0 | +1,412.2 | +1,458.5 | +61.7 | +28.3 |
-| Periphery | 87,192 | 181.0 x 181.0 | 92,131 of 92,131 | 0 | +63.4 | +273.0 | +65.2 | +28.8 |
-| Core column | 540,425 | 426.1 x 426.1 | 626,721 of 626,721 | 0 | +762.0 | +1,197.4 | +46.2 | +18.3 |
+| Region | 1,368 | 23.0 x 23.0 | 1,614 of 1,614 | 0 | +1,411.8 | +1,458.3 | +62.9 | +28.6 |
+| Periphery | 87,192 | 181.1 x 181.1 | 92,131 of 92,131 | 0 | +63.4 | +273.0 | +65.2 | +28.8 |
+| Core column | 15,113 and 384 regions | 528.0 x 784.0 | not routed | - | - | - | - | - |
 
-The periphery first missed setup at WC by 50.0 ps on the adder of the effective latency, which drives
-every core column, and the sum now leaves the configuration from a register. The periphery row is the
-run of the current RTL. The region and core column rows come from the run before the last two RTL
-changes, neither of which touched those blocks. The layout took 32 minutes on three cores with its
-synthesis runs. Section 7 of `doc/design.rst` gives the constraints and the checks. `make pnr-equiv`
-proves the routed region and periphery equal to their RTL, and leaves the routed core column
-undecided (see the known issues).
+The rows come from `make pnr-region` and `make pnr-periphery` on the RTL at commit `997c2ca`, on a
+machine loaded by other jobs, where the region's flow took 137 s and the periphery's 1,180 s. Every
+port of both blocks carries a minimum and a maximum delay. The core column with the region macros
+has not been laid out to the end yet (see the known issues). `make pnr-equiv PNR_BLOCKS="region
+periphery"` proved the routed region (1,527 cells, 5 s) and the routed periphery (91,831 cells, the
+core columns compared at their pins, 166 s) equal to their RTL. The proof of the column base with
+its regions as black boxes was run on the synthesized base only, and was equivalent in 641 s.
+Section 7 of `doc/design.rst` gives the method, the constraints and the checks.
 
 ### Netlist checks
 
@@ -263,9 +265,9 @@ Each release is tagged on a commit whose `bash .ci/run` passed.
 | `v0.2` | trigger windows, read requests, 64 tags in flight, busy, and the latency and occupancy targets on the full matrix |
 | `v0.3` | desync detection and resync, tag and bunch checks, scrubbing, clear under traffic and error flags at the top level, with every formal proof closed and all 30 planted faults in CI |
 
-The release checks outside CI are not all met for `v0.3`: `make pnr` and `make netlist-checks`
-pass, but `make pnr-equiv` leaves the routed core column undecided and `make synth` misses `clk_per`
-by 11.0 ps on the full chip (see the known issues).
+The release checks outside CI are not all met for `v0.3`: `make netlist-checks` passes, but the core
+column's layout with region macros has not yet run to the end, so `make pnr` and `make pnr-equiv`
+fail for it, and `make synth` misses `clk_per` by 11.0 ps on the full chip (see the known issues).
 
 ## Known issues
 
@@ -277,18 +279,19 @@ Every feature not yet built, test not yet passing and check not yet run is liste
   32 FIFOs, meets setup after layout by +63.4 ps. The full chip is not laid out, and the path has not
   yet been changed in the RTL (a separate reset flop per group of FIFOs is the likely remedy).
 - The synthesis tool's estimate of the layout shows the core column run missing `clk_per` by 53 ps at
-  its region ports, where the timing report shows +1,298.7 ps and the column's layout +762.0 ps.
+  its region ports, where the timing report shows +1,298.7 ps and the earlier flat layout of the
+  column +762.0 ps.
 - `make coverage` fails and runs outside CI. In its last run `ccol_random_1` and `ccol_random_2`
   reached their 900 s limit in the unoptimized coverage model on a loaded machine (both pass in
   `make test`), and the run takes about half an hour on its own. The saturation arm of the 16-bit
   column loss counter is not reached by any test. The command decoder, the monitoring and the event
   builder have no cover points yet.
-- `make pnr-equiv` fails. It proves the routed region (1,526 cells) and the routed periphery (91,513
-  cells, the core columns compared at their pins) equal to their RTL, but the proof of the routed core
-  column (616,291 cells, flattened by the flow with its 384 regions) ended without a verdict after
-  2,700 s, with 133 compare points open and no difference found.
-- The region and core column layouts were run before the last two RTL changes (the register on the
-  effective latency and the builder's trailer flag), which changed neither block.
+- The core column's layout with the region macros has not been run to the end. With a 29 um pitch and
+  ports on M4 and M5 its global routing ended 23,926 tracks over the derated capacity, and the repair
+  that followed was stopped by the machine's memory limit. The settings now in `pnr/config.mk` (32 um
+  pitch, ports on M6 and M7, no repair on global routes) passed clock tree synthesis and were still in
+  global routing when these figures were taken. `make pnr` and `make pnr-equiv` therefore fail for
+  the core column, and the routed column's figures and proof are still to come.
 - The netlist simulations have no delays, the full 32-column netlist is not simulated, and the stamp
   upset of the RTL tests is not run on the netlist. The equivalence proofs of the two-clock units run
   with the checker's control rule off, so glitches and clock crossings are not checked by them.
