@@ -50,11 +50,10 @@ endif
 # The core column is its base logic around 384 copies of the routed region,
 # which come in as one macro (abstract LEF and a timing model per corner)
 # written from the region block. REGION_DIR points at that block's results.
-# The core gives the array of region_array.tcl a pitch of 32 um, which leaves
-# 9 um channels between the 23 um regions, and an 8 um margin around it. The
-# ports sit on M6 and M7, so the pixel nets cross the array above the regions.
-# A 29 um pitch with ports on M4 and M5 ended global routing 23,926 tracks
-# over the derated capacity, most of it in the middle of the die.
+# The core gives the array of region_array.tcl a pitch of 29 um, which leaves
+# 6 um channels between the 23 um regions. With a 32 um pitch and the ports on
+# M6 and M7 the global routes ended further over the capacity (65,770 tracks
+# against 23,926), because the pixel nets then crowd M6 and M7 over the array.
 ifeq ($(DESIGN_NICKNAME),ccol)
 export DESIGN_NAME         = lroc_ccol
 export PDN_TCL             = $(PLATFORM_DIR)/openRoad/pdn/BLOCKS_grid_strategy.tcl
@@ -66,10 +65,8 @@ export MACRO_PLACEMENT_TCL = $(LAYOUT_DIR)region_array.tcl
 export MACRO_PLACE_HALO    = 2 2
 export MAX_ROUTING_LAYER   = M7
 export PLACE_DENSITY       = 0.60
-export DIE_AREA            = 0 0 528 784
-export CORE_AREA           = 8 8 520 776
-export IO_PLACER_H         = M6
-export IO_PLACER_V         = M7
+export DIE_AREA            = 0 0 470 702
+export CORE_AREA           = 3 3 467 699
 # The repair on global routes took over 20 minutes here and more memory than
 # the shared machine had, and placement has already buffered the long nets,
 # so the column goes from global to detailed routing without it.
