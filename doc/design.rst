@@ -490,13 +490,12 @@ parasitics and the propagated clock tree of the routed region. The region die is
 
 The core column is its base logic (the synthesized ``lroc_ccol`` without the region module) around
 384 instances of the region macro. ``pnr/region_array.tcl`` places the macros in an array of 16 by
-24 at a pitch of 32 um before any cell is placed. The 96 region rows are folded into four stacks of
+24 at a pitch of 29 um before any cell is placed. The 96 region rows are folded into four stacks of
 24, side by side, so region row ``r`` and column ``c`` go to array column ``(r / 24) * 4 + c`` and
-array row ``r % 24``. The channels of about 9 um between the macros hold the base logic and its
+array row ``r % 24``. The channels of about 6 um between the macros hold the base logic and its
 wiring, and signals are routed on M2 to M7. The column grid has M5 and M6 straps and connects to the
-M5 straps of each region. The die is 528 x 784 um with an 8 um margin around the array, and its
-10,752 pixel-facing ports are placed on its edges by the flow, on M6 and M7, so that the pixel nets
-cross the array above the regions. Every region instance is the same routed block, so no step of
+M5 straps of each region. The die is 470 x 702 um, and its 10,752 pixel-facing ports are placed on
+its edges by the flow, on M4 and M5. Every region instance is the same routed block, so no step of
 the column can resize or buffer a region's inside. The column skips the repair on global routes,
 because placement has already buffered its long nets and that repair ran out of memory on the
 shared machine.
@@ -543,7 +542,7 @@ Block       Cells   Die (um)      Time   Routed nets     Ports   DRC Setup WC Se
 =========== ======= ============= ====== =============== ======= === ======== ======== ======= =======
 Region      1,368   23.0 x 23.0   137 s  1,614/1,614     131/131 0   1411.8   1458.3   62.9    28.6
 Periphery   87,192  181.1 x 181.1 1180 s 92,131/92,131   386/386 0   63.4     273.0    65.2    28.8
-Core column 15,113  528.0 x 784.0 --     not routed      --      --  --       --       --      --
+Core column 15,113  470.0 x 702.0 --     not routed      --      --  --       --       --      --
 =========== ======= ============= ====== =============== ======= === ======== ======== ======= =======
 
 Cells are counted in the synthesized netlist (for the core column, its base logic beside the 384
@@ -553,20 +552,19 @@ check run afterwards on its routed database. The periphery first missed setup at
 the path from the voted latency register through the adder of ``cfg_latency_eff`` to the core
 column's ``latency_eff`` port, and the sum now leaves ``lroc_cfg`` from a register.
 
-The core column has not yet been laid out to the end with the region macros. The first attempt used
-a 29 um pitch, a die of 470 x 702 um and ports on M4 and M5. It placed with +58.5 ps of setup
-slack and passed clock tree synthesis with +26.6 ps, but global routing ended 23,926 tracks over
-the derated capacity, with 2.1% of the die over what detailed routing can fill (117% at worst, in
-the middle of the die). The repair on the global routes then ran for over 20 minutes and was
-stopped by the machine's out-of-memory handler. The second attempt, the settings now in
-``pnr/config.mk``, uses a 32 um pitch, a die of 528 x 784 um, ports on M6 and M7, and no repair on
-global routes. It passed clock tree synthesis with +93.2 ps of setup and +34.8 ps of hold slack,
-and its global routing was still reducing its overflow (65,770 tracks over the derated capacity
-after 832,165 at the first routes) when these figures were taken.
-
-Beside the conditional timing groups from A to Y that both libraries give the XOR2 and XNOR2
-cells, the platform's FF library has one more without a condition. The timer passes that group by
-at BC (a warning of every stage) and times these cells at BC by the conditional groups.
+The core column has not yet been laid out to the end with the region macros. Two attempts were
+made, and both were stopped by the machine's out-of-memory handler while other jobs held most of its
+24 GB. The first, the settings now in ``pnr/config.mk`` apart from the skipped repair, used a 29 um
+pitch, a die of 470 x 702 um and ports on M4 and M5. It placed with +58.5 ps of setup slack and
+passed clock tree synthesis with +26.6 ps, and global routing ended 23,926 tracks over the derated
+capacity, with 2.1% of the die over what detailed routing can fill (117% at worst, in the middle of
+the die). The repair on the global routes then ran for over 20 minutes and was stopped. The second
+used a 32 um pitch, a die of 528 x 784 um, ports on M6 and M7 and no repair on global routes. It
+passed clock tree synthesis with +93.2 ps of setup and +34.8 ps of hold slack, but global routing
+ended 65,770 tracks over the derated capacity (141% at worst, 4.5% of the die over 100%), and
+detailed routing was stopped after 5.5 minutes at 4.2 GB. The ports on M6 and M7 crowd the layers
+that cross the array, so the first attempt's settings were kept, with the repair on global routes
+skipped.
 
 7.4 Equivalence of the routed netlists
 --------------------------------------
@@ -616,7 +614,10 @@ Core column --      Column base, 384 regions as black boxes         Not run    -
 The routed core column is not yet available, so its proof has not been run and ``make pnr-equiv``
 over all three blocks fails. The same proof was run on the synthesized column base (15,113 cells,
 the module that the layout reads) with the 384 regions as black boxes, and it was equivalent in
-641 s with two threads. The earlier flat column, 616,291 routed cells with its regions, ended
+641 s with two threads. The script of ``make pnr-equiv`` was also run with that netlist in the place
+of the routed column, beside the routed region: the region was proved first (4 s) and the column
+base next (572 s with three threads). Given the column alone, or the column netlist with the region
+module in it, the script failed the column without a proof, as it should. The earlier flat column, 616,291 routed cells with its regions, ended
 without a verdict after 2,694 s.
 
 To show that the periphery proof can fail, two copies of its netlist were changed. In the first, bits

@@ -184,7 +184,7 @@ flow scripts on ASAP7 and times both corners after routing, WC (SS, 0.63 V, 100 
 |---|---|---|---|---|---|---|---|---|
 | Region | 1,368 | 23.0 x 23.0 | 1,614 of 1,614 | 0 | +1,411.8 | +1,458.3 | +62.9 | +28.6 |
 | Periphery | 87,192 | 181.1 x 181.1 | 92,131 of 92,131 | 0 | +63.4 | +273.0 | +65.2 | +28.8 |
-| Core column | 15,113 and 384 regions | 528.0 x 784.0 | not routed | - | - | - | - | - |
+| Core column | 15,113 and 384 regions | 470.0 x 702.0 | not routed | - | - | - | - | - |
 
 The rows come from `make pnr-region` and `make pnr-periphery` on the RTL at commit `997c2ca`, on a
 machine loaded by other jobs, where the region's flow took 137 s and the periphery's 1,180 s. Every
@@ -286,12 +286,13 @@ Every feature not yet built, test not yet passing and check not yet run is liste
   `make test`), and the run takes about half an hour on its own. The saturation arm of the 16-bit
   column loss counter is not reached by any test. The command decoder, the monitoring and the event
   builder have no cover points yet.
-- The core column's layout with the region macros has not been run to the end. With a 29 um pitch and
-  ports on M4 and M5 its global routing ended 23,926 tracks over the derated capacity, and the repair
-  that followed was stopped by the machine's memory limit. The settings now in `pnr/config.mk` (32 um
-  pitch, ports on M6 and M7, no repair on global routes) passed clock tree synthesis and were still in
-  global routing when these figures were taken. `make pnr` and `make pnr-equiv` therefore fail for
-  the core column, and the routed column's figures and proof are still to come.
+- The core column's layout with the region macros has not been run to the end. Two attempts were
+  stopped by the machine's out-of-memory handler while other jobs held most of its memory: with a
+  29 um pitch and ports on M4 and M5 in the repair after global routing (which ended 23,926 tracks
+  over the derated capacity), and with a 32 um pitch and ports on M6 and M7 in detailed routing
+  (after 65,770 tracks over). `pnr/config.mk` keeps the first settings and skips that repair, which
+  is not yet run. `make pnr` and `make pnr-equiv` therefore fail for the core column, and the routed
+  column's figures and proof are still to come.
 - The netlist simulations have no delays, the full 32-column netlist is not simulated, and the stamp
   upset of the RTL tests is not run on the netlist. The equivalence proofs of the two-clock units run
   with the checker's control rule off, so glitches and clock crossings are not checked by them.
