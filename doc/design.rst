@@ -75,6 +75,30 @@ Tag-bus word evaluated by the regions            ``t + 6``
 Expiring stamp in ``t + 6``                      stamp of ``t + 6`` minus ``L + 4`` = stamp of ``h + 2``
 ================================================ ==================================================
 
+2.5 Resets
+----------
+
+``lroc_rst`` synchronizes both reset pins in ``clk_bx``, so every internal reset is asserted with its
+pin and released at a crossing edge. Each group of consumers has its own synchronizer, and the
+synchronizer flops are kept through synthesis so that no two groups share a reset net. The groups
+are listed in the following table.
+
+=============== ================ =========================================================
+Reset           Pin              Consumers
+=============== ================ =========================================================
+``rst_per``     ``rst_per_n``    every periphery unit, the phase counter
+``rst_bx``      ``rst_bx_n``     core columns (regions, pixel configuration), phase counter
+``rst_bx_per``  ``rst_bx_n``     trigger table (matrix-reset handling)
+``rst_any_per`` either pin       monitoring, read-side reset flop of each end-of-column FIFO
+``rst_any_bx``  either pin       column bases, write side of each end-of-column FIFO
+=============== ================ =========================================================
+
+The read side of each end-of-column FIFO takes its reset through a ``clk_per`` flop of its own, which
+is set with ``rst_any_per`` and released one ``clk_per`` cycle after it. The valid outputs into the
+builder are therefore gated by a flop inside the FIFO, and the shared reset flop drives only the 32
+set inputs. Both pointers are still zero in the extra cycle, because the write side takes its first
+word at the next crossing edge.
+
 3 Internal interfaces
 =====================
 
@@ -99,7 +123,8 @@ fixed pipeline delay.
 
 The read side presents a registered head word and marker in ``clk_per`` with ``valid``/``ready``
 (show-ahead). It accepts a pop at least every second ``clk_per`` cycle. Both pointers are reset by
-either reset and the FIFO reads as empty while either reset is asserted.
+either reset and the FIFO reads as empty while either reset is asserted and for one ``clk_per`` cycle
+after it (section 2.5).
 
 3.3 Region and column base
 --------------------------

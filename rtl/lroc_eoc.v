@@ -36,9 +36,26 @@ module lroc_eoc (
   // each pointer is compared directly in the other domain without a
   // synchronizer. The write side compares against the read pointer captured
   // at its own edge, because the read pointer moves inside the crossing.
+
+  // ---------------------------------------------------------------------------
+  // Read side reset
+  // ---------------------------------------------------------------------------
+  // The read side takes either reset through a flop of its own, so the valid
+  // gating into the builder starts here and not at the shared reset flop.
+  // The flop is set at once and released one clk_per cycle after the
+  // crossing edge, while both pointers are still zero.
+  wire read_rst_n;
   wire read_block;
 
-  assign read_block = rst_any_per | rst_any_bx;
+  assign read_rst_n = ~(rst_any_per | rst_any_bx);
+
+  lroc_sync_rst #(
+      .STAGES(1)
+  ) u_read_rst (
+      .clk  (clk_per),
+      .rst_n(read_rst_n),
+      .rst  (read_block)
+  );
 
   // ---------------------------------------------------------------------------
   // Hit FIFO, write side

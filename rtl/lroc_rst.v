@@ -2,7 +2,6 @@
 // lroc_rst.v : reset synchronizers and cross-domain resets
 // =============================================================================
 module lroc_rst (
-    input  wire clk_per,
     input  wire clk_bx,
     input  wire rst_per_n,
     input  wire rst_bx_n,
@@ -59,10 +58,5 @@ module lroc_rst (
       .rst_n(either_n),
       .rst  (rst_any_bx)
   );
-
-  // The clock input is kept for the port list; every flop here runs on clk_bx.
-  wire unused_clk_per;
-
-  assign unused_clk_per = clk_per;
 
 endmodule

@@ -33,7 +33,6 @@ module lroc_top #(
   wire [`LROC_PHASE_W-1:0] bx_phase;
 
   lroc_rst u_rst (
-      .clk_per    (clk_per),
       .clk_bx     (clk_bx),
       .rst_per_n  (rst_per_n),
       .rst_bx_n   (rst_bx_n),

@@ -8,6 +8,7 @@ module lroc_eoc_chk (
     input wire                        clk_per,
     input wire                        rst_any_bx,
     input wire                        rst_any_per,
+    input wire                        read_block,
     input wire [  `LROC_EOC_HIT_AW:0] hit_wr_ptr,
     input wire [  `LROC_EOC_HIT_AW:0] hit_rd_ptr,
     input wire [  `LROC_EOC_HIT_AW:0] hit_rd_seen,
@@ -320,6 +321,18 @@ module lroc_eoc_chk (
   assign hit_seen_ok = (hit_lag <= HIT_DEPTH) & ((hit_rd_ptr - hit_rd_seen) <= hit_lag);
   assign mk_seen_ok  = (mk_lag <= MK_DEPTH) & ((mk_rd_ptr - mk_rd_seen) <= mk_lag);
 
+  // The read side leaves reset one clk_per cycle after the reset inputs, and
+  // in that cycle the FIFO and the counts still hold their reset values.
+  wire read_block_ok;
+
+  assign read_block_ok = ~read_block | in_reset |
+      ((hit_wr_ptr == {(HIT_AW + 1) {1'b0}}) & (hit_rd_ptr == {(HIT_AW + 1) {1'b0}}) &
+      (hit_rd_seen == {(HIT_AW + 1) {1'b0}}) & (mk_wr_ptr == {(MK_AW + 1) {1'b0}}) &
+      (mk_rd_ptr == {(MK_AW + 1) {1'b0}}) & (mk_rd_seen == {(MK_AW + 1) {1'b0}}) &
+      (hit_in_reg == HIT_CNT_ZERO) & (hit_out_reg == HIT_CNT_ZERO) &
+      (mk_in_reg == MK_CNT_ZERO) & (mk_out_reg == MK_CNT_ZERO) &
+      ~hit_track_reg & ~mk_track_reg & ~hit_idle_reg & ~mk_idle_reg & ~hit_hold_reg & ~mk_hold_reg);
+
 `ifdef FORMAL
   always @(posedge clk_per) begin
     if (!in_reset) begin
@@ -357,6 +370,7 @@ module lroc_eoc_chk (
       f_mk_place : assert (mk_place_ok);
       f_hit_slot : assert (hit_slot_ok);
       f_mk_slot : assert (mk_slot_ok);
+      f_read_block : assert (read_block_ok);
     end
   end
 `else
@@ -456,6 +470,10 @@ module lroc_eoc_chk (
   a_mk_slot :
   assert property (@(posedge clk_per) disable iff (per_check_off) mk_slot_ok)
   else $error("tracked marker changed in the RAM");
+
+  a_read_block :
+  assert property (@(posedge clk_per) disable iff (per_check_off) read_block_ok)
+  else $error("read side held in reset with words or counts left");
 `endif
 
 endmodule
@@ -465,6 +483,7 @@ bind lroc_eoc lroc_eoc_chk u_eoc_chk (
     .clk_per    (clk_per),
     .rst_any_bx (rst_any_bx),
     .rst_any_per(rst_any_per),
+    .read_block (read_block),
     .hit_wr_ptr (hit_wr_ptr_reg),
     .hit_rd_ptr (hit_rd_ptr_reg),
     .hit_rd_seen(hit_rd_seen_reg),

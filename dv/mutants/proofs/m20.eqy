@@ -8,14 +8,14 @@
 # partitions that read them hold both copies and the forced reset.
 
 [gold]
-read_verilog -sv -D LROC_EOC_HIT_DEPTH=4 -D LROC_EOC_HIT_AW=2 -D LROC_EOC_MK_DEPTH=2 -D LROC_EOC_MK_AW=1 -I gold/rtl gold/rtl/lib/lroc_ram.v gold/rtl/lroc_eoc.v gold/dv/mutants/proofs/lroc_eoc_eqtop.sv
+read_verilog -sv -D LROC_EOC_HIT_DEPTH=4 -D LROC_EOC_HIT_AW=2 -D LROC_EOC_MK_DEPTH=2 -D LROC_EOC_MK_AW=1 -I gold/rtl gold/rtl/lib/lroc_ram.v gold/rtl/lib/lroc_sync_rst.v gold/rtl/lroc_eoc.v gold/dv/mutants/proofs/lroc_eoc_eqtop.sv
 prep -top lroc_eoc_eqtop
 flatten
 clk2fflogic
 opt_clean
 
 [gate]
-read_verilog -sv -D LROC_EOC_HIT_DEPTH=4 -D LROC_EOC_HIT_AW=2 -D LROC_EOC_MK_DEPTH=2 -D LROC_EOC_MK_AW=1 -I gate/rtl gate/rtl/lib/lroc_ram.v gate/rtl/lroc_eoc.v gold/dv/mutants/proofs/lroc_eoc_eqtop.sv
+read_verilog -sv -D LROC_EOC_HIT_DEPTH=4 -D LROC_EOC_HIT_AW=2 -D LROC_EOC_MK_DEPTH=2 -D LROC_EOC_MK_AW=1 -I gate/rtl gate/rtl/lib/lroc_ram.v gate/rtl/lib/lroc_sync_rst.v gate/rtl/lroc_eoc.v gold/dv/mutants/proofs/lroc_eoc_eqtop.sv
 prep -top lroc_eoc_eqtop
 flatten
 clk2fflogic

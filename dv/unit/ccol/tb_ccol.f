@@ -5,6 +5,7 @@
 
 // design
 rtl/lib/lroc_sync.v
+rtl/lib/lroc_sync_rst.v
 rtl/lib/lroc_ram.v
 rtl/lib/lroc_fifo.v
 rtl/lroc_region.v
