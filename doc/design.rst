@@ -40,10 +40,13 @@ reset.
 2.2 Crossing the boundary
 -------------------------
 
-Every path between the domains starts and ends at a flop and meets one ``clk_per`` period. A
-``clk_per`` flop that feeds ``clk_bx`` logic is updated at the end of phase 8 at the latest
-(``LROC_PHASE_CW``) and holds its value until the ``clk_bx`` edge has captured it. A ``clk_bx`` flop
-is seen by ``clk_per`` logic from phase 0 of the crossing after its edge.
+Every path between the domains starts and ends at a flop. Inside the periphery (the end-of-column
+FIFOs, the phase counter and the resets) such a path meets one ``clk_per`` period. A ``clk_per`` flop
+that feeds a core column is updated at the end of phase 7 at the latest (``LROC_PHASE_CW``) and holds
+its value until the ``clk_bx`` edge has captured it, which leaves two periods for the path. The
+periphery counts the loss and stall outputs of the columns in phase 1 (``LROC_PHASE_COL_COUNT``) and
+reads ``done`` and the read data in phase 2 (``LROC_PHASE_COL_READ``), two and three periods after the
+``clk_bx`` edge that launched them. These windows hold the wire to the farthest column (section 7.3).
 
 2.3 Control word
 ----------------
@@ -51,7 +54,7 @@ is seen by ``clk_per`` logic from phase 0 of the crossing after its edge.
 The periphery writes one control word per crossing. Its fields come from three units: the tag bus and
 tag operation from ``lroc_trig`` (bits 17:0), the stamp reload from ``lroc_mon`` (bits 28:18) and the
 configuration access from ``lroc_cfg`` (bits 54:29). Each unit updates its fields at the end of phase
-8 of crossing ``c`` and holds them for one crossing. The column base registers the word at the edge
+7 of crossing ``c`` and holds them for one crossing. The column base registers the word at the edge
 that starts crossing ``c + 1``, and the regions evaluate it during ``c + 1``. The field layout is in
 ``lroc_defs.vh``.
 
@@ -70,7 +73,7 @@ Discriminator rises                              ``h``
 Region allocates the hit, stamp of ``h + 2``     ``h + 2`` (two synchronizer flops, edge flop)
 Trigger frame bit of crossing ``t``              ``t``
 Trigger released by ``lroc_cmd`` (phase 2 pulse) ``t + 5``
-Tag-bus word written into the control word       ``t + 5``, end of phase 8
+Tag-bus word written into the control word       ``t + 5``, end of phase 7
 Tag-bus word evaluated by the regions            ``t + 6``
 Expiring stamp in ``t + 6``                      stamp of ``t + 6`` minus ``L + 4`` = stamp of ``h + 2``
 ================================================ ==================================================
@@ -518,11 +521,11 @@ and M5 tracks at the edges.
 
 The layout reuses the constraints of synthesis. The region takes ``syn/lroc_region.sdc``, the core
 column takes ``syn/lroc_ccol.sdc``, and the periphery takes ``syn/lroc_periphery.sdc``, which reads
-``syn/lroc.sdc`` and adds the column ports. Each column port gets the share of the period that
-``syn/lroc_ccol.sdc`` leaves outside the column, so the two blocks together fill one period. The
-column outputs on the ``clk_per`` budget (``done``, ``loss_sum``, ``stall``, ``rvalid`` and
-``rdata``) are an exception, because they leave column flops directly. They arrive with the chip
-port share of 20% of the period.
+``syn/lroc.sdc`` and adds the column ports. Each ``clk_bx`` column port gets the share of the
+crossing that ``syn/lroc_ccol.sdc`` leaves outside the column, so the two blocks together fill one
+crossing. The ``clk_per`` column ports cross the wire to the far columns in windows of two or three
+periods, which the periphery, the wire and the column share as section 7.3 gives. The injection
+strobe keeps one period.
 
 Reset ports get no delays before placement, because their nets are unbuffered there.
 ``pnr/reset_delays.tcl`` reads the constraints again with them just before clock tree synthesis,
@@ -533,7 +536,68 @@ WC (SS, 0.63 V, 100 C) and BC (FF, 0.77 V, 25 C). Hold is repaired with a 20 ps 
 ports in a block, so the timer warns at every stage and times each clock tree from its own port,
 whose edges the PLL aligns with those of the other.
 
-7.3 Checks
+7.3 Wire to the far core columns
+--------------------------------
+
+The layout places two core columns beside the periphery. On the chip the 32 columns stand side by
+side across the matrix, and the periphery sits below its middle. The design assumes a pixel pitch of
+50 um in both directions, as is usual for hybrid pixel chips of outer barrel layers. A column is then
+400 um wide and 9.6 mm high, and the matrix is 12.8 mm wide. The base of column 0 or 31 lies 6.2 mm to
+the side of the middle, and the row of column bases is about 0.2 mm above the periphery, so the wire
+to the farthest column base is taken as 6.4 mm.
+
+A buffered wire is estimated at 0.50 ns per mm on M6 and M7 and 0.65 ns per mm on M4 and M5 at the
+slow corner. The figures come from the platform's layer resistance and capacitance (M6: 11.9 ohm and
+0.176 fF per um, M4: 20.3 ohm and 0.189 fF per um) and the SS tables of ``BUFx12f_ASAP7_75t_R``, with
+repeaters spaced 100 to 150 um apart, where the delay per mm is least. They are an engineering
+estimate and not a layout result, because the two-column layout has no wire of this length. The
+6.4 mm wire then takes 3.2 ns on M6 and M7 and 4.2 ns on M4 and M5, more than one ``clk_per`` period.
+
+The end-of-column FIFOs are placed in the periphery, so their pointers cross between the clocks inside
+it. The signals that cross the wire fall into six groups: the control word (``cw_i``, with the tag bus
+and tag operation, the stamp reload and the configuration access), the column settings
+(``latency_eff`` and ``col_masked``), ``done`` with the read data (``rvalid`` and ``rdata``),
+``loss_sum`` with ``stall``, the FIFO write side (``m_hit_*`` and ``m_mk_*``) with ``rst_bx``,
+``rst_any_bx`` and the fixed ``col_index``, and the injection strobe (``inj_pulse``). They are listed
+in the following table with the window between launch and capture and the shares of the two blocks,
+all in ps. The wire share is what is left, and the margin is that share less 3.2 ns of wire and
+0.2 ns of clock skew between the middle and the edge of the chip.
+
+======================= ====================== ==================== ====== ========= ====== ===== ========
+Group                   Launch                 Capture              Window Periphery Column Wire  Margin
+======================= ====================== ==================== ====== ========= ====== ===== ========
+Control word            ``clk_per``, phase 7   ``clk_bx``           5,000  500       500    4,000 600
+Column settings         ``clk_per``, any write ``clk_bx``           5,000  500       500    4,000 600
+Done and read data      ``clk_bx``             ``clk_per``, phase 2 7,500  2,000     500    5,000 1,600
+Loss and stall          ``clk_bx``             ``clk_per``, phase 1 5,000  1,000     500    3,500 100
+FIFO write side, resets ``clk_bx``             ``clk_bx``           25,000 5,000     20,000 none  see text
+Injection strobe        ``clk_per``            pixel                2,500  500       2,000  none  see text
+======================= ====================== ==================== ====== ========= ====== ===== ========
+
+The windows of the first four groups are set by the phases in which the periphery writes and reads
+them (section 2.2). ``syn/lroc.sdc`` gives the paths through the column's pins multicycle exceptions
+of two or three periods, ``syn/lroc_periphery.sdc`` gives the periphery's column ports the same
+windows and shares, and ``syn/lroc_ccol.sdc`` keeps the column to 500 ps of each. The column's
+registers take these ports directly, in under 300 ps in synthesis. The wire of the first two groups
+and of the counts must run on M6 and M7, because 4.2 ns on M4 and M5 does not fit, and the counts
+keep only 100 ps of margin even there.
+
+The exceptions hold only while the launching flops hold still in the window. ``lroc_trig_chk``,
+``lroc_mon_chk`` and ``lroc_cfg_chk`` assert that the control word changes only at the end of phase 7,
+and ``lroc_cfg_chk`` asserts that ``latency_eff`` and the column mask never change at the end of
+phase 8 (``a_col_inputs_hold``). The column drives ``done``, ``loss_sum``, ``stall``, ``rvalid`` and
+``rdata`` from ``clk_bx`` flops, which change only at a crossing edge, and the periphery reads them
+only in the phases above.
+
+The ``clk_bx`` groups have a whole crossing of 25,000 ps. The constraints share it between the blocks
+without a wire share, but the logic on these paths is a few gates on either side (under 0.5 ns from
+``m_hit_ready`` to the region pins in the column run), so the 4.2 ns wire fits without an exception. The injection strobe reaches the pixels without
+a flop on the way and is timed to ``inj_o`` within one period. On the chip it arrives at the far
+columns 3.2 ns later than at the near ones, and higher rows later again, so it must be distributed as a
+balanced tree, and the injection time of each column is then offset by that tree's delay. Neither is
+done yet.
+
+7.4 Checks
 ----------
 
 ``pnr/checks.tcl`` runs at the end of the flow and records the routed nets, the router's violations
@@ -561,7 +625,7 @@ Beside the conditional timing groups from A to Y that both libraries give the XO
 cells, the platform's FF library has one more without a condition. The timer passes that group by
 at BC (a warning of every stage) and times these cells at BC by the conditional groups.
 
-7.4 Equivalence of the routed netlists
+7.5 Equivalence of the routed netlists
 --------------------------------------
 
 ``make pnr-equiv`` proves the routed netlist that the flow writes for each block equal to the RTL

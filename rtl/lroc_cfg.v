@@ -61,7 +61,7 @@ module lroc_cfg #(
   localparam MASK_W = 2 * DATA_W;
   localparam INJ_DELAY_W = `LROC_INJ_FINE_W + `LROC_INJ_COARSE_W;
   localparam [`LROC_STAMP_W-1:0] LAT_OFFSET = `LROC_LAT_OFFSET;
-  localparam [`LROC_PHASE_W-1:0] PHASE_CAPTURE = 4'd0;
+  localparam [`LROC_PHASE_W-1:0] PHASE_CAPTURE = `LROC_PHASE_COL_READ;
 
   // ---------------------------------------------------------------------------
   // Register writes

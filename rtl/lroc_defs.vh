@@ -74,7 +74,9 @@
 `define LROC_PHASES           10
 `define LROC_PHASE_W          4
 `define LROC_PHASE_CMD        4'd2
-`define LROC_PHASE_CW         4'd8
+`define LROC_PHASE_CW         4'd7
+`define LROC_PHASE_COL_COUNT  4'd1
+`define LROC_PHASE_COL_READ   4'd2
 `define LROC_PHASE_LAST       4'd9
 
 // -----------------------------------------------------------------------------

@@ -68,7 +68,7 @@ module lroc_mon #(
   localparam CNT_W = `LROC_CNT_W;
   // Crossing-level inputs (busy, stall, column losses) are clk_bx flops or
   // follow them, so they are taken once per crossing.
-  localparam [`LROC_PHASE_W-1:0] PHASE_SAMPLE = 4'd0;
+  localparam [`LROC_PHASE_W-1:0] PHASE_SAMPLE = `LROC_PHASE_COL_COUNT;
 
   // ---------------------------------------------------------------------------
   // Bunch counter

@@ -28,11 +28,14 @@ module lroc_trig_drain #(
     output wire [  `LROC_TAG_W-1:0] op_tag
 );
 
-  // One operation is written per crossing, at the end of phase 8. Drops go
+  // One operation is written per crossing, at the end of phase 7. Drops go
   // first (clear, hit cap, timeout) and the drain takes what is left. The next
-  // drain may be written in the crossing in which the last done is seen.
+  // drain may be written in the crossing in which the last done is seen. Done
+  // is read in phase 2, because the wire from the far columns takes more than
+  // one clk_per period.
   localparam TAG_W = `LROC_TAG_W;
-  localparam [`LROC_PHASE_W-1:0] PH_DONE = 4'd0;
+  localparam [`LROC_PHASE_W-1:0] PH_STAGE = 4'd0;
+  localparam [`LROC_PHASE_W-1:0] PH_DONE = `LROC_PHASE_COL_READ;
   localparam [`LROC_PHASE_W-1:0] PH_CW = `LROC_PHASE_CW;
 
   reg                   active_reg;
@@ -63,11 +66,13 @@ module lroc_trig_drain #(
   reg  [     TAG_W-1:0] drop_due_tag_next;
   reg                   mrst_seen_reg;
 
+  wire                  ph_stage;
   wire                  ph_done;
   wire                  ph_cw;
   wire                  cap_live;
   wire [     N_COL-1:0] seen_all;
 
+  assign ph_stage   = (bx_phase == PH_STAGE);
   assign ph_done    = (bx_phase == PH_DONE);
   assign ph_cw      = (bx_phase == PH_CW);
   assign mrst_cross = rst_bx_per | mrst_seen_reg;
@@ -93,19 +98,21 @@ module lroc_trig_drain #(
     drain_go          = 1'b0;
     drop_issue        = 1'b0;
 
-    // done collection and drop completion stages
-    if (ph_done) begin
+    // drop completion stages
+    if (ph_stage) begin
       drop_due_next     = drop_b_reg;
       drop_due_tag_next = drop_b_tag_reg;
       drop_b_next       = drop_a_reg;
       drop_b_tag_next   = drop_a_tag_reg;
       drop_a_next       = 1'b0;
-      if (active_reg) begin
-        seen_next = seen_all;
-        if (&seen_all) begin
-          active_next = 1'b0;
-          seen_next   = {N_COL{1'b0}};
-        end
+    end
+
+    // done collection
+    if (ph_done && active_reg) begin
+      seen_next = seen_all;
+      if (&seen_all) begin
+        active_next = 1'b0;
+        seen_next   = {N_COL{1'b0}};
       end
     end
 
@@ -183,7 +190,7 @@ module lroc_trig_drain #(
       drop_b_tag_reg   <= drop_b_tag_next;
       drop_due_reg     <= drop_due_next;
       drop_due_tag_reg <= drop_due_tag_next;
-      mrst_seen_reg    <= rst_bx_per | (mrst_seen_reg & ~ph_done);
+      mrst_seen_reg    <= rst_bx_per | (mrst_seen_reg & ~ph_stage);
     end
   end
 

@@ -19,11 +19,12 @@ module lroc_cfg_chk (
     input wire                     s_stamp_req_ready,
     input wire                     m_stamp_rsp_valid,
     input wire                     m_rb_valid,
-    input wire [`LROC_RDATA_W-1:0] pix_rdata
+    input wire [`LROC_RDATA_W-1:0] pix_rdata,
+    input wire [             31:0] col_mask
 );
 
   localparam [`LROC_PHASE_W-1:0] PHASE_RB = `LROC_PHASE_CMD + 4'd2;
-  localparam [`LROC_PHASE_W-1:0] PHASE_RSP = 4'd1;
+  localparam [`LROC_PHASE_W-1:0] PHASE_RSP = `LROC_PHASE_COL_READ + 4'd1;
   localparam [`LROC_STAMP_W-1:0] LAT_OFFSET = `LROC_LAT_OFFSET;
 
   wire [2:0] cw_op;
@@ -41,6 +42,8 @@ module lroc_cfg_chk (
   reg                     rsp_reg;
   reg [`LROC_RDATA_W-1:0] pix_rdata_reg;
   reg [`LROC_STAMP_W-1:0] latency_reg;
+  reg [`LROC_STAMP_W-1:0] latency_eff_reg;
+  reg [             31:0] col_mask_reg;
 
   always @(posedge clk_per) begin
     if (rst_per) begin
@@ -53,6 +56,8 @@ module lroc_cfg_chk (
       pix_rdata_reg <= {`LROC_RDATA_W{1'b0}};
       latency_reg   <= {`LROC_STAMP_W{1'b0}};
     end else begin
+      latency_eff_reg <= cfg_latency_eff;
+      col_mask_reg    <= col_mask;
       run_reg       <= 1'b1;
       phase_reg     <= bx_phase;
       cw_cfg_reg    <= cw_cfg;
@@ -84,6 +89,13 @@ module lroc_cfg_chk (
 
   assign check_off = rst_per | ~reset_done;
 
+  // The column inputs that do not belong to the control word are captured
+  // at the crossing edge two clk_per periods after they may last change, so
+  // they must not change at the end of phase 8.
+  wire col_inputs_still;
+
+  assign col_inputs_still = (cfg_latency_eff == latency_eff_reg) & (col_mask == col_mask_reg);
+
   // ---------------------------------------------------------------------------
   // Properties
   // ---------------------------------------------------------------------------
@@ -100,7 +112,8 @@ module lroc_cfg_chk (
       assert (!(m_mon_wr_valid || m_mon_rd_valid) || (m_mon_addr > `LROC_REG_CFG_LAST));
       assert (cfg_latency_eff == cfg_latency + LAT_OFFSET);
       assert (!run_reg || (correction == corrected_reg));
-      assert (!run_reg || (pix_rdata == pix_rdata_reg) || (phase_reg == 4'd0));
+      assert (!run_reg || (pix_rdata == pix_rdata_reg) || (phase_reg == `LROC_PHASE_COL_READ));
+      assert (!run_reg || (bx_phase != `LROC_PHASE_LAST) || col_inputs_still);
     end
   end
 `else
@@ -128,7 +141,7 @@ module lroc_cfg_chk (
   a_cw_hold :
   assert property (@(posedge clk_per) disable iff (check_off)
       run_reg && (cw_cfg != cw_cfg_reg) |-> (phase_reg == `LROC_PHASE_CW))
-  else $error("configuration fields of the control word changed outside phase 8");
+  else $error("configuration fields of the control word changed outside their phase");
 
   a_cw_op :
   assert property (@(posedge clk_per) disable iff (check_off) cw_op <= `LROC_CFG_RD_STAMP)
@@ -150,8 +163,13 @@ module lroc_cfg_chk (
 
   a_pix_rdata :
   assert property (@(posedge clk_per) disable iff (check_off)
-      run_reg && (pix_rdata != pix_rdata_reg) |-> (phase_reg == 4'd0))
+      run_reg && (pix_rdata != pix_rdata_reg) |-> (phase_reg == `LROC_PHASE_COL_READ))
   else $error("PIX_RDATA changed outside the capture cycle");
+
+  a_col_inputs_hold :
+  assert property (@(posedge clk_per) disable iff (check_off)
+      run_reg && (bx_phase == `LROC_PHASE_LAST) |-> col_inputs_still)
+  else $error("effective latency or column mask changed inside the window of the column inputs");
 `endif
 
 endmodule
@@ -172,5 +190,6 @@ bind lroc_cfg lroc_cfg_chk u_cfg_chk (
     .s_stamp_req_ready(s_stamp_req_ready),
     .m_stamp_rsp_valid(m_stamp_rsp_valid),
     .m_rb_valid       (m_rb_valid),
-    .pix_rdata        (pix_rdata_reg)
+    .pix_rdata        (pix_rdata_reg),
+    .col_mask         (col_mask_all)
 );

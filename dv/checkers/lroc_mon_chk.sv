@@ -203,7 +203,7 @@ module lroc_mon_chk #(
   a_reload_hold :
   assert property (@(posedge clk_per) disable iff (check_off)
       run_reg && !any_reg && (cw_reload != cw_reload_reg) |-> (phase_reg == `LROC_PHASE_CW))
-  else $error("reload fields of the control word changed outside phase 8");
+  else $error("reload fields of the control word changed outside their phase");
 
   a_reload_flush :
   assert property (@(posedge clk_per) disable iff (check_off) cw_reload[RL_FLUSH] |-> cw_reload[RL_VALID])

@@ -79,6 +79,7 @@ module lroc_trig_chk #(
   localparam ST_W = `LROC_SLOT_W;
   localparam AGE_W = $clog2(READ_BOUND + 2);
   localparam [`LROC_PHASE_W-1:0] PH_FIRST = 4'd0;
+  localparam [`LROC_PHASE_W-1:0] PH_DONE = `LROC_PHASE_COL_READ;
   localparam [TAG_W-1:0] TAG_ONE = 1;
   localparam [AGE_W-1:0] AGE_ONE = 1;
   localparam [AGE_W-1:0] AGE_MAX = READ_BOUND;
@@ -222,7 +223,7 @@ module lroc_trig_chk #(
       end else if (rst_bx_per) begin
         drain_open_reg <= 1'b0;
         done_seen_reg  <= {N_COL{1'b0}};
-      end else if ((bx_phase == PH_FIRST) & drain_open_reg) begin
+      end else if ((bx_phase == PH_DONE) & drain_open_reg) begin
         if (&(done_seen_reg | col_done)) begin
           drain_open_reg <= 1'b0;
           done_seen_reg  <= {N_COL{1'b0}};
@@ -235,7 +236,7 @@ module lroc_trig_chk #(
       state_prev_reg <= state_flat;
       if (cw_written & (op == `LROC_OP_DRAIN)) begin
         drain_age_reg <= {AGE_W{1'b0}};
-      end else if ((bx_phase == PH_FIRST) & drain_open_reg & (drain_age_reg <= DRAIN_MAX)) begin
+      end else if ((bx_phase == PH_DONE) & drain_open_reg & (drain_age_reg <= DRAIN_MAX)) begin
         drain_age_reg <= drain_age_reg + AGE_ONE;
       end
       env_ok_reg <= env_ok_reg & ~rst_bx_per & (drain_age_reg <= DRAIN_MAX);
@@ -328,7 +329,7 @@ module lroc_trig_chk #(
       ((op == `LROC_OP_DROP_ONE) & (reading_vec[op_tag] | dropping_vec[op_tag]));
   assign cw_hold_ok = cw_written | (cw_trig == cw_prev_reg);
   assign drain_ok = ~cw_written | (op != `LROC_OP_DRAIN) | ~drain_open_reg;
-  assign done_ok      = (bx_phase != PH_FIRST) | rst_bx_per | (col_done == {N_COL{1'b0}}) | drain_open_reg;
+  assign done_ok      = (bx_phase != PH_DONE) | rst_bx_per | (col_done == {N_COL{1'b0}}) | drain_open_reg;
   assign hold_ok = ~hold_reg | (m_ev_valid & (m_ev_desc == desc_prev_reg));
   assign valid_ok = ~m_ev_valid | reading_vec[ev_tag];
   assign builder_ok = (~s_ev_done & ~s_cap_drop & ~m_ev_close) | building_reg;
@@ -570,7 +571,7 @@ module lroc_trig_chk #(
     d_seen = {TAGS{1'b0}};
     d_due_live = d_due & (bx_phase != PH_FIRST) & (bx_phase <= PH_SLOT);
     inv_drop_ok = (d_level <= PTR_MAX) & (d_wr == d_rd + d_level[TAG_W-1:0]) &
-        (~d_a | (bx_phase == PH_LAST) | (bx_phase == PH_FIRST));
+        (~d_a | (bx_phase > PH_CW) | (bx_phase == PH_FIRST));
     for (pos = 0; pos < TAGS; pos = pos + 1) begin
       d_index = d_rd + pos[TAG_W-1:0];
       d_tag   = dropq_ring[d_index];
@@ -749,7 +750,7 @@ module lroc_trig_chk #(
 
   a_cw_hold :
   assert property (@(posedge clk_per) disable iff (check_off) cw_hold_ok)
-  else $error("control word changed outside phase 8");
+  else $error("control word changed outside its phase");
 
   a_one_drain :
   assert property (@(posedge clk_per) disable iff (check_off) drain_ok)

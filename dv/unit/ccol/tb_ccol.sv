@@ -15,7 +15,7 @@ module tb_ccol;
   // Clocks
   // ---------------------------------------------------------------------------
   // One crossing is 100 time units and ten clk_per cycles. The control word
-  // changes at phase 9, as the periphery writes it at the end of phase 8.
+  // changes at phase 9, inside the window after the periphery writes it at the end of phase 7.
   localparam int BX_HALF = 50;
   localparam int PER_HALF = 5;
   localparam int CW_AT = 91;
