@@ -118,38 +118,45 @@ frame, and trailer figures from the trigger crossing.
 `make synth` synthesizes the region once, the core column once from the region's netlist, and the
 chip once from the column's netlist, on ASAP7 at the slow corner (RVT, SS), with `clk_per` at 400 MHz,
 `clk_bx` generated from it at 40 MHz, and input and output delays of 500 ps maximum and 50 ps minimum
-on every port. Slacks are those of the timing report on the netlist with ideal clocks and wires
-estimated by fan-out. The worst slack of each clock is given below.
+on the chip's ports. The paths to and from the core columns' `clk_per` pins have the windows of two
+or three periods of `doc/design.rst` section 7.3, and the column's own ports on that clock keep 500 ps
+of the period. Slacks are those of the timing report on the netlist with ideal clocks and wires
+estimated by fan-out. The worst slack of each clock over the region, column and chip runs is given
+below.
 
 | Clock | Worst setup slack | Run |
 |---|---|---|
-| `clk_per` (2,500 ps) | -11.0 ps (missed) | chip |
-| `clk_bx` (25,000 ps) | +1,657.1 ps | chip |
+| `clk_per` (2,500 ps) | +101.8 ps | chip |
+| `clk_bx` (25,000 ps) | +199.4 ps | core column |
 
-The ten worst `clk_per` paths all start at the periphery's reset flop (`u_rst/u_sync_any_per`) and end
-at the builder's item FIFO (`u_evb/u_item_fifo`), with 17 logic levels. One misses by 11.0 ps and the
-next has +10.6 ps. About 1,000 ps of each path is the reset net, which fans out to 928 loads in the 32
-end-of-column FIFOs without the buffering of a layout. The same path had +10.8 ps before the
-builder's change to the trailer's matrix-reset flag, which left the logic into the item FIFO as it
-was, so the margin on this path is within the variation between synthesis runs. The ten worst
-`clk_bx` paths run from the trigger table's drain operation register to the hit counters of the
-column bases, with 7 levels and +1,657.1 ps. A path from the tag counter to the adopted event count
-first missed by 160 ps and was pipelined by forming the tag difference one cycle earlier. The cell
-area per unit is listed below.
+The worst `clk_per` path runs from the trigger table's event count base to the released event count
+(`u_trig/rel_evcnt_reg`), a 32-bit add of 41 logic levels. The same path, unchanged in the RTL, had
++63.7 ps in an earlier run of this change, so runs differ by up to 38 ps on it, and by 22 ps on the
+reset path that this change removed. The margin of +101.8 ps is therefore held with about 60 ps to
+spare beyond the variation seen. The next paths (+190.0 ps) run from the periphery reset to the
+monitoring block register. The end-of-column FIFOs no longer appear among the worst paths: each FIFO
+gates its valid outputs from a read-side reset flop of its own (section 2.5 of `doc/design.rst`), and
+the shared either-reset flop drives only the 32 set inputs. The worst `clk_bx` path is in the core
+column run, from the control word port to the column base's hit counter, with 290 ps inside the
+column's 500 ps share. In the chip run the worst `clk_bx` paths are the `busy_o` and `lane_o` ports
+(+1,849.9 ps), and the drain operation paths into the column bases that led before now have the
+two-period window. The `clk_per` slack of the core column run is +398.3 ps, on its status outputs. A
+path from the tag counter to the adopted event count first missed by 160 ps and was pipelined by
+forming the tag difference one cycle earlier. The cell area per unit is listed below.
 
 | Unit | Instances | Area each (um2) | Total (um2) |
 |---|---|---|---|
 | `lroc_region` | 12,288 | 180.3 | 2,216,018 |
 | `lroc_ccol` without regions | 32 | 2,001.2 | 64,039 |
-| `lroc_eoc` | 32 | 3,314.4 | 106,059 |
-| `lroc_trig` | 1 | 4,026.6 | 4,027 |
-| `lroc_lane` | 4 | 329.0 | 1,316 |
-| `lroc_mon` | 1 | 991.4 | 991 |
-| `lroc_evb` | 1 | 719.9 | 720 |
-| `lroc_cfg` | 1 | 421.0 | 421 |
-| `lroc_cmd` | 1 | 93.1 | 93 |
-| `lroc_stripe`, `lroc_phase`, `lroc_rst`, top-level cells | 1 each | | 30 |
-| Whole chip | | | 2,393,714 |
+| `lroc_eoc` | 32 | 3,299.0 | 105,567 |
+| `lroc_trig` | 1 | 4,002.7 | 4,003 |
+| `lroc_lane` | 4 | 328.6 | 1,314 |
+| `lroc_mon` | 1 | 839.2 | 839 |
+| `lroc_evb` | 1 | 724.1 | 724 |
+| `lroc_cfg` | 1 | 397.2 | 397 |
+| `lroc_cmd` | 1 | 93.0 | 93 |
+| `lroc_stripe`, `lroc_phase`, `lroc_rst`, top-level cells | 1 each | | 32 |
+| Whole chip | | | 2,393,026 |
 
 The netlist check of `make synth` finds 516 copy flops for the 172 bits of the 18 voted registers,
 three for each bit.
@@ -264,18 +271,26 @@ Each release is tagged on a commit whose `bash .ci/run` passed.
 | `v0.3` | desync detection and resync, tag and bunch checks, scrubbing, clear under traffic and error flags at the top level, with every formal proof closed and all 30 planted faults in CI |
 
 The release checks outside CI are not all met for `v0.3`: `make pnr` and `make netlist-checks`
-pass, but `make pnr-equiv` leaves the routed core column undecided and `make synth` misses `clk_per`
-by 11.0 ps on the full chip (see the known issues).
+pass, but `make pnr-equiv` leaves the routed core column undecided, and `make synth` missed `clk_per`
+by 11.0 ps on the full chip at that release (see the known issues and the synthesis figures).
 
 ## Known issues
 
 Every feature not yet built, test not yet passing and check not yet run is listed here.
 
-- `make synth` misses `clk_per` by 11.0 ps on the full chip, on the path from the periphery's reset
-  flop through the end-of-column FIFOs' valid gating into the builder's item FIFO. About 1,000 ps of
-  the path is the unbuffered reset net of 928 loads. The two-column periphery, which has two of the
-  32 FIFOs, meets setup after layout by +63.4 ps. The full chip is not laid out, and the path has not
-  yet been changed in the RTL (a separate reset flop per group of FIFOs is the likely remedy).
+- The full chip is not laid out. The wire to the farthest core columns (6.4 mm at an assumed 50 um
+  pixel pitch) is covered by two- and three-period windows and multicycle exceptions, which rest on an
+  engineering estimate of the buffered wire delay and need M6 and M7 for the control word, the column
+  settings and the loss and stall counts (`doc/design.rst` section 7.3). The loss and stall counts keep
+  only 100 ps of margin by that estimate. The injection strobe has no balanced distribution across
+  the chip yet.
+- `make pnr`, `make pnr-equiv` and `make netlist-checks` have not been run since the change of the
+  column phases (control word written in phase 7, column outputs read in phases 1 and 2), the new
+  column port budgets of `syn/lroc_ccol.sdc` and `syn/lroc_periphery.sdc`, and the read-side reset
+  flop of the end-of-column FIFOs. Their figures below are from the RTL before these changes.
+- `model/drain_pipeline.m` still labels the done collection phase 0 and the tag-bus word phase 8. The
+  RTL now reads done in phase 2 and writes the control word at the end of phase 7. Done is still read
+  before the lookups of phase 3, and the control word is still written after the pushes of phase 6.
 - The synthesis tool's estimate of the layout shows the core column run missing `clk_per` by 53 ps at
   its region ports, where the timing report shows +1,298.7 ps and the column's layout +762.0 ps.
 - `make coverage` fails and runs outside CI. In its last run `ccol_random_1` and `ccol_random_2`
