@@ -86,20 +86,21 @@ pin and released at a crossing edge. Each group of consumers has its own synchro
 synchronizer flops are kept through synthesis so that no two groups share a reset net. The groups
 are listed in the following table.
 
-=============== ================ =========================================================
-Reset           Pin              Consumers
-=============== ================ =========================================================
-``rst_per``     ``rst_per_n``    every periphery unit, the phase counter
-``rst_bx``      ``rst_bx_n``     core columns (regions, pixel configuration), phase counter
-``rst_bx_per``  ``rst_bx_n``     trigger table (matrix-reset handling)
-``rst_any_per`` either pin       monitoring, read-side reset flop of each end-of-column FIFO
-``rst_any_bx``  either pin       column bases, write side of each end-of-column FIFO
-=============== ================ =========================================================
+=============== ============= ===================================================================
+Reset           Pin           Consumers
+=============== ============= ===================================================================
+``rst_per``     ``rst_per_n`` command decoder, configuration, trigger table, monitoring, builder,
+                              stripe, lanes, phase counter
+``rst_bx``      ``rst_bx_n``  core columns (regions, pixel configuration), phase counter
+``rst_bx_per``  ``rst_bx_n``  trigger table (matrix-reset handling)
+``rst_any_per`` either pin    monitoring, read-side reset flop of each end-of-column FIFO
+``rst_any_bx``  either pin    column bases, write side of each end-of-column FIFO
+=============== ============= ===================================================================
 
 The read side of each end-of-column FIFO takes its reset through a ``clk_per`` flop of its own, which
 is set with ``rst_any_per`` and released one ``clk_per`` cycle after it. The valid outputs into the
 builder are therefore gated by a flop inside the FIFO, and the shared reset flop drives only the 32
-set inputs. Both pointers are still zero in the extra cycle, because the write side takes its first
+set inputs and the monitoring. Both pointers are still zero in the extra cycle, because the write side takes its first
 word at the next crossing edge.
 
 3 Internal interfaces

@@ -136,7 +136,7 @@ reset path that this change removed. The margin of +101.8 ps is therefore held w
 spare beyond the variation seen. The next paths (+190.0 ps) run from the periphery reset to the
 monitoring block register. The end-of-column FIFOs no longer appear among the worst paths: each FIFO
 gates its valid outputs from a read-side reset flop of its own (section 2.5 of `doc/design.rst`), and
-the shared either-reset flop drives only the 32 set inputs. The worst `clk_bx` path is in the core
+the shared either-reset flop drives only the 32 set inputs and the monitoring. The worst `clk_bx` path is in the core
 column run, from the control word port to the column base's hit counter, with 290 ps inside the
 column's 500 ps share. In the chip run the worst `clk_bx` paths are the `busy_o` and `lane_o` ports
 (+1,849.9 ps), and the drain operation paths into the column bases that led before now have the
