@@ -97,11 +97,11 @@ Reset           Pin           Consumers
 ``rst_any_bx``  either pin    column bases, write side of each end-of-column FIFO
 =============== ============= ===================================================================
 
-The read side of each end-of-column FIFO takes its reset through a ``clk_per`` flop of its own, which
-is set with ``rst_any_per`` and released one ``clk_per`` cycle after it. The valid outputs into the
-builder are therefore gated by a flop inside the FIFO, and the shared reset flop drives only the 32
-set inputs and the monitoring. Both pointers are still zero in the extra cycle, because the write side takes its first
-word at the next crossing edge.
+The read side of each end-of-column FIFO takes its reset through a ``clk_per`` flop of its own,
+which is set with ``rst_any_per`` and released one ``clk_per`` cycle after it. The valid outputs
+into the builder are therefore gated by a flop inside the FIFO, and the shared reset flop drives
+only the 32 set inputs and the monitoring. Both pointers are still zero in the extra cycle, because
+the write side takes its first word at the next crossing edge.
 
 3 Internal interfaces
 =====================
