@@ -130,20 +130,21 @@ below.
 | `clk_bx` (25,000 ps) | +199.4 ps | core column |
 
 The worst `clk_per` path runs from the trigger table's event count base to the released event count
-(`u_trig/rel_evcnt_reg`), a 32-bit add of 41 logic levels. The same path, unchanged in the RTL, had
-+63.7 ps in an earlier run of this change, so runs differ by up to 38 ps on it, and by 22 ps on the
-reset path that this change removed. The margin of +101.8 ps is therefore held with about 60 ps to
-spare beyond the variation seen. The next paths (+190.0 ps) run from the periphery reset to the
-monitoring block register. The end-of-column FIFOs no longer appear among the worst paths: each FIFO
-gates its valid outputs from a read-side reset flop of its own (section 2.5 of `doc/design.rst`),
-and the shared either-reset flop drives only the 32 set inputs and the monitoring. The worst
-`clk_bx` path is in the core column run, from the control word port to the column base's hit
-counter, with 290 ps inside the column's 500 ps share. In the chip run the worst `clk_bx` paths are
-the `busy_o` and `lane_o` ports (+1,849.9 ps), and the drain operation paths into the column bases
-that led before now have the two-period window. The `clk_per` slack of the core column run is +398.3
-ps, on its status outputs. A path from the tag counter to the adopted event count first missed by
-160 ps and was pipelined by forming the tag difference one cycle earlier. The cell area per unit is
-listed below.
+(`u_trig/rel_evcnt_reg`), a 32-bit add of 41 logic levels. A second run of the same RTL gave the
+same figures. The same path had +63.7 ps in a run before the column phase change, which left its
+logic as it was, so runs of different RTL differ by up to 38 ps on it, and by 22 ps on the reset
+path that this change removed. The margin of +101.8 ps is therefore held with about 60 ps to spare
+beyond the variation seen. The next paths (+190.0 ps) run from the periphery reset to the monitoring
+block register. The end-of-column FIFOs no longer appear among the worst paths: each FIFO gates its
+valid outputs from a read-side reset flop of its own (section 2.5 of `doc/design.rst`), and the
+shared either-reset flop drives only the 32 set inputs and the monitoring. The worst `clk_bx` path
+is in the core column run, from the control word port to the column base's hit counter, with 290 ps
+inside the column's 500 ps share. In the chip run the worst `clk_bx` paths are the `busy_o` and
+`lane_o` ports (+1,849.9 ps), and the drain operation paths into the column bases that led before
+now have the two-period window. The `clk_per` slack of the core column run is +398.3 ps, on its
+status outputs. A path from the tag counter to the adopted event count first missed by 160 ps and
+was pipelined by forming the tag difference one cycle earlier. The cell area per unit is listed
+below.
 
 | Unit | Instances | Area each (um2) | Total (um2) |
 |---|---|---|---|
