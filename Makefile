@@ -1,5 +1,5 @@
 # =============================================================================
-# Makefile : lint, tests, elaboration check, protocol models and proofs
+# Makefile : lint, tests, coverage, elaboration check, protocol models and proofs
 # =============================================================================
 SHELL         := bash
 .SHELLFLAGS   := -o pipefail -c
@@ -42,7 +42,8 @@ export NPROC
 # -----------------------------------------------------------------------------
 # Continuous integration
 # -----------------------------------------------------------------------------
-# Every stage runs even after a failure, and the test summary comes last.
+# Every stage runs even after a failure. Coverage is read from the test runs,
+# so it follows the test summary and ends the log.
 ci:
 	@status=0; \
 	for stage in lint elab formal; do \
@@ -50,10 +51,11 @@ ci:
 	  $(MAKE) -j$(NPROC) -Otarget $$stage || status=1; \
 	  echo "$$stage: $$((SECONDS - start)) s"; \
 	done; \
-	start=$$SECONDS; \
-	$(MAKE) mutants || status=1; \
-	echo "mutants: $$((SECONDS - start)) s"; \
-	$(MAKE) test || status=1; \
+	for stage in mutants test coverage; do \
+	  start=$$SECONDS; \
+	  $(MAKE) $$stage || status=1; \
+	  echo "$$stage: $$((SECONDS - start)) s"; \
+	done; \
 	exit $$status
 
 # -----------------------------------------------------------------------------

@@ -1,7 +1,7 @@
 # =============================================================================
-# coverage.mk : line and branch coverage of the RTL in Verilator
+# coverage.mk : line, branch and cover point figures of the test runs
 # =============================================================================
 .PHONY: coverage
 
 coverage:
-	@python3 dv/coverage/coverage.py --build $(BUILD)/coverage --jobs $(NPROC)
+	@python3 dv/coverage/coverage.py $(BUILD)/test
