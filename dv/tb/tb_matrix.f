@@ -1,10 +1,11 @@
 // =============================================================================
 // tb_matrix.f : top-level testbench with the bound checkers
 // =============================================================================
-// The checkers are bound for the simulator only. In Verilator's hierarchical
-// build the core column is verilated on its own, so a checker bound into it
-// cannot reach its internal signals, and with the other checkers alone the
-// two-column model did not link. The Verilator runs use tb.f as it is.
+// In Verilator's hierarchical build the core column is verilated on its own,
+// so a checker bound into it cannot reach its internal signals, and with the
+// other checkers alone the two-column model did not link. The full-matrix
+// Verilator runs use tb.f as it is, and the two-column Verilator runs use this
+// list in a flat build (LROC_TB_FLAT).
 -f dv/tb/tb.f
 
 // outside the core column
