@@ -20,6 +20,7 @@ start=$SECONDS
 
 rm -rf "$out"
 mkdir -p "$out/log" "$out/result" "$out/time" "$out/coverage"
+touch "$out/coverage.list"
 
 # -----------------------------------------------------------------------------
 # Test list
@@ -113,7 +114,8 @@ build_step() {
     local coverage=()
     [[ -z ${covered[$dir]:-} ]] || coverage=(--coverage-line --coverage-user)
     timeout --kill-after=10 "$left" bash -c 'verilate_steps "$@"' build "$dir" "$top" \
-      "$compile_jobs" -f "$flist" rtl/lint_waivers.vlt "${coverage[@]}" "$@" >> "$dir/build.log" 2>&1 || rc=$?
+      "$compile_jobs" -f "$flist" rtl/lint_waivers.vlt "${coverage[@]}" "$@" \
+      >> "$dir/build.log" 2>&1 || rc=$?
   else
     timeout --kill-after=10 "$left" bash -c 'compile_steps "$@"' build "$dir" "$top" \
       "$compile_jobs" >> "$dir/build.log" 2>&1 || rc=$?

@@ -36,7 +36,8 @@ def read_points(path):
     for number, line in enumerate(open(path, errors="replace"), 1):
         if line.startswith("C '"):
             body, count = line[3:].rstrip("\n").rsplit("' ", 1)
-            yield dict(item.split("\x02", 1) for item in body.strip("\x01").split("\x01")), int(count)
+            fields = body.strip("\x01").split("\x01")
+            yield dict(field.split("\x02", 1) for field in fields), int(count)
         elif not line.startswith("# SystemC::Coverage"):
             fail(f"{path}:{number}: line not understood")
 
@@ -72,7 +73,9 @@ def main(out):
     missing = [name for name in tests if not os.path.isfile(f"{out}/coverage/{name}.dat")]
     for name in missing:
         print(f"coverage: no data from {name}: {result[name]}")
-    if not tests or missing:
+    if not tests:
+        fail(f"no instrumented run in {out}")
+    if missing:
         fail(f"{len(missing)} of {len(tests)} instrumented runs left no data")
     failed = [name for name in tests if not result[name].startswith("pass")]
     for name in failed:
@@ -109,7 +112,8 @@ def main(out):
     for name in sorted({key[1] for key in counts if key[0] != "cover"}) + [None]:
         figures = []
         for what in ("line", "arm"):
-            hits = [count for key, count in counts.items() if key[0] == what and name in (None, key[1])]
+            hits = [count for key, count in counts.items()
+                    if key[0] == what and name in (None, key[1])]
             figures += [sum(map(bool, hits)), len(hits)]
         print(f"{name or 'total':<28} {figures[0]:>5}/{figures[1]:<5} {percent(*figures[:2]):>6} "
               f"{figures[2]:>5}/{figures[3]:<5} {percent(*figures[2:]):>6}")
