@@ -103,11 +103,12 @@ compile_steps() {
 }
 export -f verilate_steps compile_steps
 
-# Both steps share the build's time limit.
+# Both steps share the build's time limit, which leaves out the time that the
+# compile waits for its slots.
 build_step() {
-  local step=$1 dir=$2 top=$3 flist=$4 rc=0 left
+  local step=$1 dir=$2 top=$3 flist=$4 rc=0 left=$build_limit t0=$SECONDS
   shift 4
-  left=$((build_limit - (SECONDS - $(cat "$dir/start"))))
+  [[ $step == verilate ]] || left=$((build_limit - $(cat "$dir/verilate_wall")))
   if ((left <= 0)); then
     rc=124
   elif [[ $step == verilate ]]; then
@@ -121,6 +122,7 @@ build_step() {
       "$compile_jobs" >> "$dir/build.log" 2>&1 || rc=$?
   fi
   cpu_seconds "$dir/cpu_$step"
+  echo "$((SECONDS - t0))" > "$dir/${step}_wall"
   if ((rc == 124 || rc == 137)); then
     echo "build stopped after $build_limit s" >> "$dir/build.log"
   elif ((rc == 0)); then
@@ -221,7 +223,8 @@ reap() {
 # for the new build's.
 for dir in "${!builds[@]}"; do
   mkdir -p "$dir"
-  rm -f "$dir"/{ok,verilate.ok,compile.ok,cpu_verilate,cpu_compile,wall,build.log}
+  rm -f "$dir"/{ok,verilate.ok,compile.ok,cpu_verilate,cpu_compile,verilate_wall,compile_wall}
+  rm -f "$dir"/{wall,build.log}
   verilate_queue+=("$dir")
 done
 
