@@ -73,8 +73,8 @@ sees the registers through `sw/lroc_regs.h`.
 
 ## Running
 
-The test command is `bash .ci/run`, which checks the tools and runs `make ci` (lint, elab, formal, mutants
-and test). The targets can also be run one at a time.
+The test command is `bash .ci/run`, which checks the tools and runs `make ci` (lint, elab, formal, mutants,
+test and coverage). The targets can also be run one at a time.
 
 | Target | What it runs |
 |---|---|
@@ -83,7 +83,7 @@ and test). The targets can also be run one at a time.
 | `make mutants` | the planted faults of the enabled units against their catching tests |
 | `make test` | every test in `dv/tests.list`, ending with a line `N passed, N failed` (`TEST_FILTER` selects tests by name) |
 | `make formal` | the SymbiYosys proofs, one line per property |
-| `make coverage` | line and branch coverage of the RTL in Verilator over the unit and two-column tests, outside CI |
+| `make coverage` | line and branch coverage of `rtl/` and the checkers' cover points, read from the Verilator runs of the last `make test` |
 | `make model` | the Murphi models (Debian package rumur), outside CI |
 | `make synth` | synthesis and timing of the full design at the slow corner, outside CI |
 | `make pnr` | synthesis, layout and timing at both corners of the two-column build, unit by unit, outside CI |
@@ -210,29 +210,37 @@ chip run.
 
 ### Coverage
 
-`make coverage` runs the unit tests and the two-column top-level tests in Verilator with line and
-branch coverage and merges the results over `rtl/`. It fails below 90%, on a failed test, on a cover
-point not hit and on an exclusion that matches nothing. One exclusion, the builder's arm for an end
-marker of another event, is listed with its reason in `dv/coverage/exclusions.txt`.
+Every Verilator model of `make test` other than the full-matrix one is built with line and user
+coverage, and each run writes its own data file. `make coverage` merges the files of the last `make
+test`. It fails when an instrumented run left no data or did not pass, below 90% of the lines or of
+the branches of `rtl/`, on an exclusion that matches no coverage point, and on a labelled cover
+property of `dv/checkers/` that is missing from the data or was not hit. It also fails on any line of
+the data that it cannot read. One exclusion, the builder's arm for an end marker of another event, is
+listed with its reason in `dv/coverage/exclusions.txt`.
 
-The figures below come from the last run, which failed on two time-outs (see the known issues).
+The unit tests and the two-column tests feed the figures. The two-column tests run on one flat
+Verilator model with every checker of `dv/tb/tb_matrix.f` bound, which leaves out the region buffer
+checker, so that checker is exercised at the top level only by the nine `top2_sim_` copies in the
+simulator.
 
-| Quantity | Figure | Target |
-|---|---|---|
-| Lines | 1,564 of 1,564 (100.0%) | `make coverage` |
-| Branches | 639 of 640 (99.8%) | `make coverage` |
-| Cover points of the checkers | 11 of 11 hit | `make coverage` |
-| Run time | 27 minutes on 5 cores, 122 tests on six models | `make coverage` |
+No run of `make coverage` over the whole unit and two-column part has finished yet, so the stage has
+no figures. The former coverage run, which built models of its own, last gave 1,564 of 1,564 lines,
+639 of 640 branches and 11 of 11 cover points, in a run that failed on two time-outs.
 
 ### Suite
 
-The suite has 180 tests: unit tests of the region, the core column with its end-of-column FIFO, the
-trigger table and the event builder in Verilator and the simulator, 54 two-column and 21 full-matrix
-top-level tests in the simulator with the checkers bound, 2 full-matrix top-level tests in Verilator,
-and the 8 target runs. `make test` starts the longest runs first and builds the Verilator models beside them, one per
-top, file list and build arguments. The simulator compiles each test for itself (about 8 s on the full
-matrix), because its random start state needs a compile per run. The figures below come from
-`bash .ci/run` on an 8-core machine.
+The suite has 189 tests: unit tests of the region, the core column with its end-of-column FIFO, the
+trigger table and the event builder in Verilator and the simulator, 54 two-column top-level tests on a
+flat Verilator model, 9 simulator copies of two-column tests with the region buffer checker bound, 21
+full-matrix top-level tests in the simulator, 2 full-matrix top-level tests in Verilator, and the 8
+target runs. `make test` builds one Verilator model per top, file list and build arguments. Builds and
+runs share `NPROC` slots: a build takes one slot to verilate and half the slots to compile, a waiting
+build step starts before any waiting run, and runs start longest time limit first. The simulator
+compiles each test for itself (about 8 s on the full matrix), because its random start state needs a
+compile per run. `build/test/times.txt` lists the wall and CPU seconds of every build and run.
+
+The figures below come from `bash .ci/run` on an 8-core machine, before the two-column tests moved to
+Verilator and coverage joined CI.
 
 | Quantity | Figure | Target that measured it |
 |---|---|---|
@@ -242,7 +250,23 @@ matrix), because its random start state needs a compile per run. The figures bel
 | Tests, 180 passed and 0 failed | 925 s, the longest Verilator build 701 s | `make test` |
 | Longest run, `target_trailer` (81,433 crossings) | 595 s | `make test` |
 
-The suite has not been timed on a 2-core machine.
+The two-column part was then timed with `TEST_FILTER` on a shared machine whose load average stayed
+between 25 and 60 on 8 cores, so its wall times are only a rough guide.
+
+| Quantity | Figure | Target that measured it |
+|---|---|---|
+| Flat two-column model with coverage, verilation | 100 s CPU | `make test` |
+| The same model, C++ compile at -O0 | 448 s CPU | `make test` |
+| The same model at -Os | stopped at the 1,800 s build limit, one of its two compile units past 886 s CPU | `make test` |
+| Unit models with coverage, whole build | region 87 to 98 s, event builder 118 to 126 s, trigger table 238 s CPU | `make test` |
+| Core-column unit model with coverage | verilation 112 s CPU, compile at -Os not finished within this measurement | `make test` |
+| Trigger table random runs with coverage (`trig_random_auto_1`, `_2`) | 63 s and 62 s (15.5 s and 15.0 s CPU) | `make test` |
+| `top2_err_desync` in Verilator | 105 s, 2,130 crossings | `make test` |
+| `top2_random_traffic` in Verilator, and in the simulator before the move | 337 s and 532 s, 6,470 crossings | `make test` |
+| `top2_svc_registers` in Verilator | 251 s, 4,910 crossings | `make test` |
+| `top2_sim_err_desync_resync` in the simulator | 146 s (94 s CPU), 4,558 crossings | `make test` |
+
+Neither the whole suite with these changes nor CI has been timed on 8 or on 2 cores.
 
 ## Faults planted for test
 
@@ -278,11 +302,15 @@ Every feature not yet built, test not yet passing and check not yet run is liste
   yet been changed in the RTL (a separate reset flop per group of FIFOs is the likely remedy).
 - The synthesis tool's estimate of the layout shows the core column run missing `clk_per` by 53 ps at
   its region ports, where the timing report shows +1,298.7 ps and the column's layout +762.0 ps.
-- `make coverage` fails and runs outside CI. In its last run `ccol_random_1` and `ccol_random_2`
-  reached their 900 s limit in the unoptimized coverage model on a loaded machine (both pass in
-  `make test`), and the run takes about half an hour on its own. The saturation arm of the 16-bit
-  column loss counter is not reached by any test. The command decoder, the monitoring and the event
-  builder have no cover points yet.
+- `make coverage` has no finished run over the whole unit and two-column part. The flat two-column
+  Verilator model is compiled at -O0, because at -Os one function of the core column (about 77,000
+  lines) kept the compiler busy past the build limit. At -O0 with coverage it ran 20 to 22 crossings
+  per second on the loaded machine, and the simulator 12 to 36 (`top2_random_traffic_sim` before the
+  move, `top2_sim_err_desync_resync`), so the move has not been shown to shorten the two-column
+  runs, and it adds the model's build (about 550 s of CPU). Building it with `-fno-gate` and
+  `-fno-dfg`, as the full-matrix model is, has not been tried. The saturation arm of the 16-bit
+  column loss counter was not reached by any test in the former coverage run. The command decoder,
+  the monitoring and the event builder have no cover points yet.
 - `make pnr-equiv` fails. It proves the routed region (1,526 cells) and the routed periphery (91,513
   cells, the core columns compared at their pins) equal to their RTL, but the proof of the routed core
   column (616,291 cells, flattened by the flow with its 384 regions) ended without a verdict after
