@@ -259,11 +259,10 @@ between 25 and 60 on 8 cores, so its wall times are only a rough guide.
 | The same model, C++ compile at -O0 | 448 s CPU | `make test` |
 | The same model at -Os | stopped at the 1,800 s build limit, one of its two compile units past 886 s CPU | `make test` |
 | Unit models with coverage, whole build | region 87 to 98 s, event builder 118 to 126 s, trigger table 238 s CPU | `make test` |
-| Core-column unit model with coverage | verilation 112 s CPU, compile at -Os not finished within this measurement | `make test` |
+| Core-column unit model with coverage | verilation 112 s CPU, compile at -Os not finished after 20 minutes | `make test` |
 | Trigger table random runs with coverage (`trig_random_auto_1`, `_2`) | 63 s and 62 s (15.5 s and 15.0 s CPU) | `make test` |
-| `top2_err_desync` in Verilator | 105 s, 2,130 crossings | `make test` |
-| `top2_random_traffic` in Verilator, and in the simulator before the move | 337 s and 532 s, 6,470 crossings | `make test` |
-| `top2_svc_registers` in Verilator | 251 s, 4,910 crossings | `make test` |
+| Nine two-column tests in Verilator (`top2_consecutive_off7`, `_off14`, `top2_random_traffic`, `top2_svc_lanes`, `_lanes_off9`, `_share`, `_registers`, `_pixel_config`, `_inj_collision`) | 1,234 s in all, 393 s CPU | `make test` |
+| The same nine tests in the simulator before the move | 2,041 s in all | `make test` |
 | `top2_sim_err_desync_resync` in the simulator | 146 s (94 s CPU), 4,558 crossings | `make test` |
 
 Neither the whole suite with these changes nor CI has been timed on 8 or on 2 cores.
@@ -302,15 +301,16 @@ Every feature not yet built, test not yet passing and check not yet run is liste
   yet been changed in the RTL (a separate reset flop per group of FIFOs is the likely remedy).
 - The synthesis tool's estimate of the layout shows the core column run missing `clk_per` by 53 ps at
   its region ports, where the timing report shows +1,298.7 ps and the column's layout +762.0 ps.
-- `make coverage` has no finished run over the whole unit and two-column part. The flat two-column
-  Verilator model is compiled at -O0, because at -Os one function of the core column (about 77,000
-  lines) kept the compiler busy past the build limit. At -O0 with coverage it ran 20 to 22 crossings
-  per second on the loaded machine, and the simulator 12 to 36 (`top2_random_traffic_sim` before the
-  move, `top2_sim_err_desync_resync`), so the move has not been shown to shorten the two-column
-  runs, and it adds the model's build (about 550 s of CPU). Building it with `-fno-gate` and
-  `-fno-dfg`, as the full-matrix model is, has not been tried. The saturation arm of the 16-bit
-  column loss counter was not reached by any test in the former coverage run. The command decoder,
-  the monitoring and the event builder have no cover points yet.
+- `make coverage` has no finished run over the whole unit and two-column part, so the coverage
+  figures and the cover points of the new stage are not known. The flat two-column Verilator model
+  is compiled at -O0, because at -Os one function of the core column (about 77,000 lines) kept the
+  compiler busy past the build limit. Building it with `-fno-gate` and `-fno-dfg`, as the
+  full-matrix model is, has not been tried. The core-column unit model, built at -Os with coverage,
+  had not finished compiling after more than 20 minutes on the loaded machine, and the old runner's
+  build of it without coverage stopped at the 1,800 s limit on the same machine, so `ccol_random_1`
+  and `ccol_random_2` have not yet run with coverage. The saturation arm of the 16-bit column loss
+  counter was not reached by any test in the former coverage run. The command decoder, the
+  monitoring and the event builder have no cover points yet.
 - `make pnr-equiv` fails. It proves the routed region (1,526 cells) and the routed periphery (91,513
   cells, the core columns compared at their pins) equal to their RTL, but the proof of the routed core
   column (616,291 cells, flattened by the flow with its 384 regions) ended without a verdict after
