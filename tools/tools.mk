@@ -22,7 +22,16 @@ SYN_LINT = gatesyn lint --top $(TOP) --rules chip --no-latches \
 # and plusargs before it expands SIM_RUN, and SIM_FAIL_RE matches the lines that
 # $error, $fatal and failed assertions leave in the log. Every test starts from
 # random register values drawn from its seed.
-SIM_RUN     = poppy sim -f $$list $$args --top $$top --seed $$seed \
+#
+# Each run simulates on one thread, because the runner already keeps one test
+# per core. On a loaded machine the default thread count took 24% more CPU time
+# and 18% more wall time on the full matrix than one thread.
+#
+# The compile is not shared through --cache. With --two-state the cache folder
+# stays empty and every run compiles again, so the random start state still
+# costs a compile per test (about 30 s of CPU time on the full matrix).
+SIM_THREADS ?= 1
+SIM_RUN     = poppy sim -f $$list $$args --top $$top --seed $$seed --threads $(SIM_THREADS) \
               --two-state=random:$$seed --two-state-module $$top $$plusargs
 SIM_FAIL_RE = ^(ERROR|FATAL):
 
