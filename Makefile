@@ -43,7 +43,8 @@ export NPROC
 # Continuous integration
 # -----------------------------------------------------------------------------
 # Every stage runs even after a failure. Coverage is read from the test runs,
-# so it follows the test summary and ends the log.
+# and the planted faults take the test runs' verdicts on the unchanged RTL, so
+# both follow the tests. The test summary is repeated as the last line.
 ci:
 	@status=0; \
 	for stage in lint elab formal; do \
@@ -51,11 +52,14 @@ ci:
 	  $(MAKE) -j$(NPROC) -Otarget $$stage || status=1; \
 	  echo "$$stage: $$((SECONDS - start)) s"; \
 	done; \
-	for stage in mutants test coverage; do \
+	mkdir -p $(BUILD); \
+	for stage in test coverage mutants; do \
 	  start=$$SECONDS; \
-	  $(MAKE) $$stage || status=1; \
+	  MUTANT_BASELINE=$(BUILD)/test/result $(MAKE) $$stage 2>&1 | \
+	    tee $(BUILD)/ci_$$stage.log || status=1; \
 	  echo "$$stage: $$((SECONDS - start)) s"; \
 	done; \
+	tail -n 1 $(BUILD)/ci_test.log; \
 	exit $$status
 
 # -----------------------------------------------------------------------------

@@ -83,14 +83,26 @@ run() {
 # -----------------------------------------------------------------------------
 # Runs
 # -----------------------------------------------------------------------------
-# Each catching test also runs once unmutated. The cores are shared out when
+# Each catching test also runs once unmutated, unless MUTANT_BASELINE names the
+# result folder of a test run of the same tree. The cores are shared out when
 # fewer runs than jobs are due.
+baseline=${MUTANT_BASELINE:-}
 due=() seen=" "
 for row in "${rows[@]}"; do
   IFS=$'\t' read -r id unit line class op old new test state <<< "$row"
   [[ $state != left* && $test != "none yet" ]] || continue
   if [[ $test != eqy:* && $seen != *" $test "* ]]; then
-    seen+="$test " && printf -v entry '%s\t' "unmutated.$test" "$test" && due+=("$entry")
+    seen+="$test "
+    if [[ -n $baseline && -f $baseline/$test ]]; then
+      mkdir -p "$build/unmutated.$test"
+      case $(cat "$baseline/$test") in
+        pass*) echo survived ;;
+        fail:\ build* | fail:\ timed* | fail:\ no\ simulator*) echo "no verdict: test run failed" ;;
+        *) echo killed ;;
+      esac > "$build/unmutated.$test/verdict"
+    else
+      printf -v entry '%s\t' "unmutated.$test" "$test" && due+=("$entry")
+    fi
   fi
   printf -v entry '%s\t' "$id" "$test" "${unit#rtl/}" "$line" "$old" "$new"
   due+=("$entry")
