@@ -24,8 +24,8 @@ SYN_LINT = gatesyn lint --top $(TOP) --rules chip --no-latches \
 # random register values drawn from its seed.
 #
 # Each run simulates on one thread, because the runner already keeps one test
-# per core. On a loaded machine the default thread count took 24% more CPU time
-# and 18% more wall time on the full matrix than one thread.
+# per core, and extra threads would only compete with the other tests. On a
+# loaded machine one thread cost no more CPU time than the default count.
 #
 # The compile is not shared through --cache. With --two-state the cache folder
 # stays empty and every run compiles again, so the random start state still
