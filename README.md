@@ -299,15 +299,17 @@ eqy, from a proof file named in the table. No row is waived. See `dv/mutants/REA
 
 ## Releases
 
-Each release is tagged on a commit whose `bash .ci/run` passed.
+Each release below is named by its version and by the subject of the commit it was cut on, a commit
+whose own `bash .ci/run` passed. No release is marked in the repository by any other means.
 
-| Tag | Adds |
-|---|---|
-| `v0.2` | trigger windows, read requests, 64 tags in flight, busy, and the latency and occupancy targets on the full matrix |
-| `v0.3` | desync detection and resync, tag and bunch checks, scrubbing, clear under traffic and error flags at the top level, with every formal proof closed and all 30 planted faults in CI |
+| Version | Commit subject | Adds |
+|---|---|---|
+| 0.1 | State the CI run time in the README | the full-size top level end to end with no stand-ins: one lane, one-crossing windows and directed hits at known crossings and latencies |
+| 0.2 | State the measured CI time in the README | trigger windows, read requests, 64 tags in flight, busy, and the latency and occupancy targets on the full matrix under random traffic |
+| 0.3 | State the measured CI figures and the releases in the README | desync detection and resync, tag and bunch checks, scrubbing, clear under traffic and error flags at the top level, with the formal proofs closed and all 30 planted faults in CI |
 
-The release checks outside CI were not all met for `v0.3`: the routed core column's proof was left
-undecided, and `make synth` missed `clk_per` by 11.0 ps on the full chip at that release.
+Release 0.3 did not meet every check outside CI: the routed core column's proof was left undecided,
+and `make synth` missed `clk_per` by 11.0 ps on the full chip at that release.
 
 ## Known issues
 
