@@ -51,9 +51,13 @@ endif
 # which come in as one macro (abstract LEF and a timing model per corner)
 # written from the region block. REGION_DIR points at that block's results.
 # The core gives the array of region_array.tcl a pitch of 29 um, which leaves
-# 6 um channels between the 23 um regions. With a 32 um pitch and the ports on
-# M6 and M7 the global routes ended further over the capacity (65,770 tracks
-# against 23,926), because the pixel nets then crowd M6 and M7 over the array.
+# 6 um channels between the 23 um regions. The pixel ports are placed over
+# their regions after the macros (pixel_pins.tcl). With every port on the die
+# edges the pixel nets crossed the array, and global routing overflowed by
+# 117%. The other ports and the clock go to the middle 100 um of the bottom
+# edge, which faces the periphery. Spread over the whole edge, they pulled the
+# base logic apart, and the control word missed its 500 ps by 134 ps before the
+# clock tree.
 ifeq ($(DESIGN_NICKNAME),ccol)
 export DESIGN_NAME         = lroc_ccol
 export PDN_TCL             = $(PLATFORM_DIR)/openRoad/pdn/BLOCKS_grid_strategy.tcl
@@ -62,6 +66,9 @@ export ADDITIONAL_GDS      = $(REGION_DIR)/6_final.gds
 export WC_LIB_FILES        = $(WC_NLDM_LIB_FILES) $(REGION_DIR)/lroc_region_WC.lib
 export BC_LIB_FILES        = $(BC_NLDM_LIB_FILES) $(REGION_DIR)/lroc_region_BC.lib
 export MACRO_PLACEMENT_TCL = $(LAYOUT_DIR)region_array.tcl
+export POST_MACRO_PLACE_TCL = $(LAYOUT_DIR)pixel_pins.tcl
+export PLACE_PINS_ARGS     = -exclude left:* -exclude right:* -exclude top:* \
+                             -exclude bottom:0-185 -exclude bottom:285-470
 export MACRO_PLACE_HALO    = 2 2
 export MAX_ROUTING_LAYER   = M7
 export PLACE_DENSITY       = 0.60
