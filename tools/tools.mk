@@ -88,15 +88,19 @@ PNR_NETLISTS_ccol      := $(PNR_DIR)/synth/ccol_base.v
 PNR_REGION_RESULTS     := $(CURDIR)/$(PNR_DIR)/region/results/asap7/region/base
 
 # The core column's clk_per is virtual, and its ports carry the column's share
-# of the windows to the periphery. PNR_ALIGN_VIRTUAL_CLOCKS has laypnr give
-# that clock the arrival of clk_bx at the column's registers as its latency
-# (align_virtual_clocks -follow), as a chip-level tree balanced with the
-# periphery's registers would, so the share is not spent on the column's own
-# clock tree.
-PNR_FLOW_ENV_ccol := PNR_ALIGN_VIRTUAL_CLOCKS=1
+# of the windows to the periphery. The hooks have laypnr give that clock the
+# arrival of clk_bx at the column's registers as its latency, as a chip-level
+# tree balanced with the periphery's registers would, so the share is not
+# spent on the column's own clock tree. Its tree is held to 100 ps of skew,
+# where laypnr's default is a tenth of the 25 ns crossing, which had let
+# the column base's registers (near the clock port) lag the far regions by
+# 525 ps.
+PNR_FLOW_VARS_ccol := POST_FLOORPLAN_TCL=$(CURDIR)/tools/ccol_clocks.tcl \
+                      PRE_CTS_TCL=$(CURDIR)/tools/ccol_pre_cts.tcl \
+                      CTS_ARGS="-sink_clustering_enable -repair_clock_nets -max_skew 100"
 
 # block, then make targets of the flow (all steps when none is given)
-PNR_FLOW = $(PNR_FLOW_ENV_$(1)) $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/pnr/config.mk \
+PNR_FLOW = $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/pnr/config.mk $(PNR_FLOW_VARS_$(1)) \
            DESIGN_NICKNAME=$(1) WORK_HOME=$(CURDIR)/$(PNR_DIR)/$(1) \
            SYNTH_NETLIST_FILES="$(addprefix $(CURDIR)/,$(PNR_NETLISTS_$(1)))" \
            REGION_DIR=$(PNR_REGION_RESULTS) \
