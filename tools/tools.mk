@@ -87,17 +87,12 @@ PNR_NETLISTS_periphery := $(PNR_DIR)/synth/periphery.v $(PNR_DIR)/synth/lroc_cco
 PNR_NETLISTS_ccol      := $(PNR_DIR)/synth/ccol_base.v
 PNR_REGION_RESULTS     := $(CURDIR)/$(PNR_DIR)/region/results/asap7/region/base
 
-# The core column's clk_per is virtual, and its ports carry the column's share
-# of the windows to the periphery. The hooks have laypnr give that clock the
-# arrival of clk_bx at the column's registers as its latency, as a chip-level
-# tree balanced with the periphery's registers would, so the share is not
-# spent on the column's own clock tree. Its tree is held to 100 ps of skew,
-# where laypnr's default is a tenth of the 25 ns crossing, which had let
-# the column base's registers (near the clock port) lag the far regions by
-# 525 ps.
-PNR_FLOW_VARS_ccol := POST_FLOORPLAN_TCL=$(CURDIR)/tools/ccol_clocks.tcl \
-                      PRE_CTS_TCL=$(CURDIR)/tools/ccol_pre_cts.tcl \
-                      CTS_ARGS="-sink_clustering_enable -repair_clock_nets -max_skew 100"
+# The core column's clk_per is virtual and ideal, and its ports leave the
+# column 500 ps of each window, which its clock tree must fit in too. The
+# tree may therefore skew its registers by up to 800 ps where data paths gain,
+# so that the base registers at those ports can take the clock before the far
+# regions. Balanced, the tree reached every register after 681 to 851 ps.
+PNR_FLOW_VARS_ccol := CTS_ARGS="-sink_clustering_enable -repair_clock_nets -useful_skew 800"
 
 # block, then make targets of the flow (all steps when none is given)
 PNR_FLOW = $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/pnr/config.mk $(PNR_FLOW_VARS_$(1)) \
