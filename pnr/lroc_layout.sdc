@@ -22,7 +22,7 @@ switch [current_design] {
 }
 
 # -----------------------------------------------------------------------------
-# Discriminator inputs of the core column
+# Core column ports
 # -----------------------------------------------------------------------------
 # The discriminators are asynchronous, and each feeds the synchronizer of its
 # own region from a front end over that region. Their minimum delay is
@@ -62,6 +62,38 @@ if {[current_design] eq "lroc_ccol"} {
   if {[llength $disc_ports] != 1536} {
     error "[llength $disc_ports] discriminator ports, expected 1536"
   }
+
+  # The column keeps 500 ps of each window on these ports, from an ideal
+  # clk_per. On the chip the clock tree reaches the column's registers when it
+  # reaches the periphery's, so the delays count from clk_bx at a register of
+  # the column base (cw_reg), restated on clk_bx with the same 500 ps before
+  # and after its edge. Counted from the clock port, the column's own tree
+  # (over 500 ps across this die) would spend the whole share.
+  set base_registers {}
+  foreach cell [get_cells cw_reg*] {
+    lappend base_registers [list [get_full_name $cell] $cell]
+  }
+  if {[llength $base_registers] == 0} {
+    error "no control word register in the column base"
+  }
+  lassign [lindex [lsort -index 0 $base_registers] 0] base_name base_register
+  set base_clock {}
+  foreach pin [get_pins -of_objects $base_register] {
+    if {[get_property $pin lib_pin_name] eq "CLK"} {
+      set base_clock $pin
+    }
+  }
+  if {$base_clock eq ""} {
+    error "no clock pin on $base_name"
+  }
+
+  set cross_window_max [expr {$bx_period - $per_period + $cross_max}]
+  unset_input_delay  -clock clk_per $cross_inputs
+  unset_output_delay -clock clk_per $cross_outputs
+  set_input_delay  -clock clk_bx -reference_pin $base_clock -max $cross_window_max $cross_inputs
+  set_input_delay  -clock clk_bx -reference_pin $base_clock -min $per_min $cross_inputs
+  set_output_delay -clock clk_bx -reference_pin $base_clock -max $cross_window_max $cross_outputs
+  set_output_delay -clock clk_bx -reference_pin $base_clock -min $per_min $cross_outputs
 }
 
 # -----------------------------------------------------------------------------
