@@ -87,11 +87,10 @@ PNR_NETLISTS_periphery := $(PNR_DIR)/synth/periphery.v $(PNR_DIR)/synth/lroc_cco
 PNR_NETLISTS_ccol      := $(PNR_DIR)/synth/ccol_base.v
 PNR_REGION_RESULTS     := $(CURDIR)/$(PNR_DIR)/region/results/asap7/region/base
 
-# The core column's clk_per is virtual and ideal, and its ports leave the
-# column 500 ps of each window, which its clock tree must fit in too. The
-# tree may therefore skew its registers by up to 800 ps where data paths gain,
-# so that the base registers at those ports can take the clock before the far
-# regions. Balanced, the tree reached every register after 681 to 851 ps.
+# The core column's clock tree may skew its registers by up to 800 ps where
+# data paths gain. In both runs with this setting the tree stayed balanced,
+# because no skewed trial paid, so the figures of the README come from a
+# balanced tree.
 PNR_FLOW_VARS_ccol := CTS_ARGS="-sink_clustering_enable -repair_clock_nets -useful_skew 800"
 
 # block, then make targets of the flow (all steps when none is given)
