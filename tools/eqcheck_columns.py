@@ -126,8 +126,11 @@ def main(read_path, routed_path, out_path):
                 raise CutError(f"port {name} changed direction in the layout")
         elif name not in used_ports:
             raise CutError(f"routed port {name} matches no core column pin")
+    # A bus port takes the range of its highest and lowest bits, so bits that
+    # the layout never made appear in its declaration but nowhere in the body.
     routed_port_bits = port_bits({name: routed_ports[name] for name in used_ports})
     missing = routed_port_bits - set(net_port.values())
+    missing = {bit for bit in missing if re.search(re.escape(bit), routed_top)}
     if missing:
         raise CutError(f"column port bits with no pin: {sorted(missing)[:5]}")
 
