@@ -141,9 +141,10 @@ $(PNR_ALL_BLOCKS:%=pnr-%): pnr-%:
 # Equivalence of the routed blocks
 # -----------------------------------------------------------------------------
 # Each routed netlist of $(PNR_BLOCKS) is proved equal to its RTL. The region
-# and the core column are proved whole, since the layout flattens the column.
-# The periphery is proved against the two-column top with the core columns as
-# black boxes, once its column ports are joined to box instances again.
+# is proved whole, and the core column's base with the region macros as black
+# boxes, after the region's proof of the same run. The periphery is proved
+# against the two-column top with the core columns as black boxes, once its
+# column ports are joined to box instances again.
 PNR_EQ_BUDGET ?= 3600
 
 .PHONY: pnr-equiv
