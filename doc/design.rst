@@ -572,11 +572,20 @@ The core column is its base logic (the synthesized ``lroc_ccol`` without the reg
 24, side by side, so region row ``r`` and column ``c`` go to array column ``(r / 24) * 4 + c`` and
 array row ``r % 24``. The channels of about 6 um between the macros hold the base logic and its
 wiring, and signals are routed on M2 to M7. The column grid has M5 and M6 straps and connects to the
-M5 straps of each region. The die is 470 x 702 um, and its 10,752 pixel-facing ports are placed on
-its edges by the flow, on M4 and M5. Every region instance is the same routed block, so no step of
-the column can resize or buffer a region's inside. The column skips the repair on global routes,
-because placement has already buffered its long nets and that repair ran out of memory on the
-shared machine.
+M5 straps of each region. The die is 470 x 702 um. Every region instance is the same routed block,
+so no step of the column can resize or buffer a region's inside. The column skips the repair on
+global routes, because placement has already buffered its long nets and that repair ran out of
+memory on the shared machine.
+
+On the chip the pixel front ends sit over their own region, so the 10,752 pixel-facing ports
+(``disc_i``, ``inj_o`` and ``trim_o``) are not placed on the die edges. ``pnr/pixel_pins.tcl`` runs
+after the macros are placed and puts each of them as a pin on M7 over the region macro that it
+joins, 0.5 or 0.9 um inside the macro from its pin on the top or bottom edge, or 2.0 to 2.9 um
+inside from its pin on a side edge. The pins of one edge alternate between depths, so that
+neighbours never share a track at the same height. The other 166 ports, the clock among them, are
+placed by the flow on the middle 100 um of the bottom edge (x from 185 to 285 um), which faces the
+periphery. Spread over the whole bottom edge, they pulled the column base apart, and the path from
+the control word to the hit counter missed by 134 ps before the clock tree.
 
 The periphery is synthesized with the core column as a black box and read by the flow with an empty
 column module. ``pnr/column_ports.tcl`` then gives every column pin that reaches a periphery cell a
@@ -593,6 +602,23 @@ crossing that ``syn/lroc_ccol.sdc`` leaves outside the column, so the two blocks
 crossing. The ``clk_per`` column ports cross the wire to the far columns in windows of two or three
 periods, which the periphery, the wire and the column share as section 7.3 gives. The injection
 strobe keeps one period.
+
+The discriminator inputs of the core column are asynchronous, and each feeds the synchronizer of its
+own region. ``pnr/lroc_layout.sdc`` therefore counts their minimum delay (250 ps) from the arrival of
+``clk_bx`` at that region's clock pin (``set_input_delay -reference_pin``), where the port delay
+of ``syn/lroc_ccol.sdc`` counts it from the clock port. Counted from the port, the minimum delay
+would make the hold repair cover the whole clock tree of the column on every pixel input. The
+maximum delay is unchanged.
+
+The core column's ports on the virtual ``clk_per`` (the control word, the column settings, ``done``,
+the read data, ``loss_sum`` and ``stall``) keep 500 ps of each window inside the column, counted
+from an ideal clock in ``syn/lroc_ccol.sdc``. The column's own clock tree takes more than that
+across its die (section 7.4). The budget assumes that on the chip the clock reaches the column's
+registers when it reaches the periphery's, which the chip's clock distribution must provide.
+``pnr/lroc_layout.sdc`` therefore restates these ports on ``clk_bx``, with
+the same 500 ps before and after its edge (a maximum delay of 24,500 ps and a minimum of 50 ps), and
+counts them from the arrival of ``clk_bx`` at the first control word register of the column base.
+The injection strobe and ``inj_o`` stay on ``clk_per`` and pass the column without a register.
 
 Reset ports get no delays before placement, because their nets are unbuffered there.
 ``pnr/reset_delays.tcl`` reads the constraints again with them just before clock tree synthesis,
@@ -672,38 +698,43 @@ the ports that carry both a minimum and a maximum delay, and the worst setup and
 corner. The port delays are read back from the constraints that the flow holds at the end, and
 every port but a clock must have both. ``make pnr`` prints one line per block and check
 and fails on any negative slack, unrouted net or violation, and on a record that is missing or not
-understood. The runs below are of the RTL at commit ``997c2ca``. They used three cores of a machine
-that other jobs loaded to between 35 and 60 runnable tasks on 8 cores, so their times are several
-times those of an idle machine.
+understood. The runs below are of the current RTL (commit ``d87fb32``), one block after the other
+with four cores of a machine that other jobs loaded to between 30 and 45 runnable tasks on 8 cores.
 
-=========== ======= ============= ====== =============== ======= === ======== ======== ======= =======
-Block       Cells   Die (um)      Time   Routed nets     Ports   DRC Setup WC Setup BC Hold WC Hold BC
-=========== ======= ============= ====== =============== ======= === ======== ======== ======= =======
-Region      1,368   23.0 x 23.0   137 s  1,614/1,614     131/131 0   1411.8   1458.3   62.9    28.6
-Periphery   87,192  181.1 x 181.1 1180 s 92,131/92,131   386/386 0   63.4     273.0    65.2    28.8
-Core column 15,113  470.0 x 702.0 --     not routed      --      --  --       --       --      --
-=========== ======= ============= ====== =============== ======= === ======== ======== ======= =======
+=========== ======= ============= ====== =============== =========== === ======== ======== ======= =======
+Block       Cells   Die (um)      Time   Routed nets     Ports       DRC Setup WC Setup BC Hold WC Hold BC
+=========== ======= ============= ====== =============== =========== === ======== ======== ======= =======
+Region      1,368   23.0 x 23.0   243 s  1,614/1,614     131/131     0   1411.8   1458.3   62.9    28.6
+Periphery   86,991  181.1 x 181.1 290 s  91,876/91,876   386/386     0   47.0     270.9    65.3    29.3
+Core column 15,113  470.0 x 702.0 955 s  157,339/157,339 10917/10917 0   117.8    296.5    11.1    38.4
+=========== ======= ============= ====== =============== =========== === ======== ======== ======= =======
 
 Cells are counted in the synthesized netlist (for the core column, its base logic beside the 384
-region macros) and slacks are in ps. The time is that of the flow after synthesis. The region was
-run before the port check was added to ``pnr/checks.tcl``, and its port count comes from the same
-check run afterwards on its routed database. The periphery first missed setup at WC by 50.0 ps on
-the path from the voted latency register through the adder of ``cfg_latency_eff`` to the core
-column's ``latency_eff`` port, and the sum now leaves ``lroc_cfg`` from a register.
+region macros) and slacks are in ps. The time is that of the flow after synthesis, and the region's
+includes its macro views. The periphery first missed setup at WC by 50.0 ps, in a run of earlier
+RTL, on the path from the voted latency register through the adder of ``cfg_latency_eff`` to the
+core column's ``latency_eff`` port, and the sum now leaves ``lroc_cfg`` from a register.
 
-The core column has not yet been laid out to the end with the region macros. Two attempts were
-made, and both were stopped by the machine's out-of-memory handler while other jobs held most of its
-24 GB. The first, the settings now in ``pnr/config.mk`` apart from the skipped repair, used a 29 um
-pitch, a die of 470 x 702 um and ports on M4 and M5. It placed with +58.5 ps of setup slack and
-passed clock tree synthesis with +26.6 ps, and global routing ended 23,926 tracks over the derated
-capacity, with 2.1% of the die over what detailed routing can fill (117% at worst, in the middle of
-the die). The repair on the global routes then ran for over 20 minutes and was stopped. The second
-used a 32 um pitch, a die of 528 x 784 um, ports on M6 and M7 and no repair on global routes. It
-passed clock tree synthesis with +93.2 ps of setup and +34.8 ps of hold slack, but global routing
-ended 65,770 tracks over the derated capacity (141% at worst, 4.5% of the die over 100%), and
-detailed routing was stopped after 5.5 minutes at 4.2 GB. The ports on M6 and M7 crowd the layers
-that cross the array, so the first attempt's settings were kept, with the repair on global routes
-skipped.
+In the core column, global routing ended 26,680 tracks over the derated capacity, 121% at worst in
+the middle of the die and 2.5% of the die over 100%. Detailed routing removed every violation in its
+second iteration (59,046 after the first) at a peak of 5.4 GB. The clock enters at the middle of the
+bottom edge, and its tree reaches the registers after 610 to 1,139 ps at WC, the base registers
+among the last, because the tree is balanced with the far regions. The hold repair added 219 hold
+cells.
+
+The core column took several runs. With every port on the die edges, global routing overflowed by
+117% at worst, and the two runs of that layout were stopped by the machine's out-of-memory handler.
+With the pixel ports over their regions the column routed clean, but its ``clk_per`` ports, counted
+from an ideal clock, missed setup by 846.7 ps at WC and 188.5 ps at BC: the tree's latency alone used
+up the 500 ps share, and the hold repair padded the control word inputs (50 ps minimum delay) by
+about that latency, so the path from ``cw_i[9]`` to ``hit_count_reg[11]`` took 2,358 ps from the
+port. The hold repair added 2,828 cells in that run. Earlier runs with the discriminator delays
+counted from the clock port added about 22,000. Two other ways were stopped once their timing after
+clock tree synthesis was known. A tree held to 100 ps of skew still took 681 to 851 ps, and the
+router's alignment of the virtual clock with the tree gave one early and one late latency for both
+corners, 414 ps apart, so that the hold repair padded each of the 1,536 paths from ``inj_pulse`` to
+``inj_o`` by the difference (21,260 hold cells). The constraints of section 7.2, which count these
+ports from the clock at the column base, gave the run in the table.
 
 7.5 Equivalence of the routed netlists
 --------------------------------------
@@ -723,40 +754,37 @@ other than 384 region macros.
 
 The periphery is proved against the two-column top of ``rtl/lroc_layout.f`` with ``lroc_ccol`` as a
 black box, so the core columns are compared at their pins. The routed periphery lacks the column
-instances, because ``pnr/column_ports.tcl`` made the column pins block ports and removed
-``disc_i``, so the cut is undone on a copy of the routed netlist before the proof. The column
-instances of the netlist that the flow read are walked in the order of that script, and each pin bit
-is matched with the port that the script named after its column, pin and bit, or with the port
-already made for its net. These ports become wires again, the top ports of the read netlist
-(``disc_i`` among them) are restored, and both columns are instanced as black boxes with the
-connections of the read netlist: ports, constants, nets shared by several pins and the nets that
-join column pins alone. A column port that matches no pin stops the proof, and a pin bit left
-unjoined differs at its box pin or at the logic that it feeds. ``trim_o`` and ``inj_o`` are taken
-off the reference, because the columns alone drive them and the periphery netlist has neither. The periphery has two clocks, so its proof runs with the
-control rule off, and glitches on clocks and resets and the crossings between the clocks are not
-checked.
+instances, because ``pnr/column_ports.tcl`` made the column pins block ports and removed ``disc_i``,
+so the cut is undone on a copy of the routed netlist before the proof. The column instances of the
+netlist that the flow read are walked in the order of that script, and each pin bit is matched with
+the port that the script named after its column, pin and bit, or with the port already made for its
+net. These ports become wires again, the top ports of the read netlist (``disc_i`` among them) are
+restored, and both columns are instanced as black boxes with the connections of the read netlist:
+ports, constants, nets shared by several pins and the nets that join column pins alone. A column
+port that matches no pin stops the proof, and a pin bit left unjoined differs at its box pin or at
+the logic that it feeds. Where one tie net drives several bits of a column pin (``col_index`` of
+core column 1), the script makes one port for them, and the routed netlist still declares the whole
+bus. Bits of that range that appear nowhere in the routed netlist are passed over. ``trim_o`` and
+``inj_o`` are taken off the reference, because the columns alone drive them and the periphery
+netlist has neither. The periphery has two clocks, so its proof runs with the control rule off, and
+glitches on clocks and resets and the crossings between the clocks are not checked.
 
 Tie cells, buffers and resized cells are read with their Liberty functions. The flow's netlist
 leaves out the filler, tap and decap cells, which have no function. The results of one run of
-``make pnr-equiv PNR_BLOCKS="region periphery"`` on the layouts of section 7.3 are listed in the
-following table. Cells are counted in the routed netlists, with the cells that the flow adds, and
-times are wall times with three threads on the loaded machine.
+``make pnr-equiv`` on the layouts of section 7.4 are listed in the following table. Cells are
+counted in the routed netlists, with the cells that the flow adds, and times are wall times with
+three threads on the loaded machine.
 
 =========== ======= =============================================== ========== =======
 Block       Cells   Proof                                           Result     Time
 =========== ======= =============================================== ========== =======
-Region      1,527   ``lroc_region``                                 Equivalent 5 s
-Periphery   91,831  Two-column top, 2 core columns as black boxes   Equivalent 166 s
-Core column --      Column base, 384 regions as black boxes         Not run    --
+Region      1,527   ``lroc_region``                                 Equivalent 1 s
+Core column 129,656 Column base, 384 regions as black boxes         Equivalent 161 s
+Periphery   91,576  Two-column top, 2 core columns as black boxes   Equivalent 33 s
 =========== ======= =============================================== ========== =======
 
-The routed core column is not yet available, so its proof has not been run and ``make pnr-equiv``
-over all three blocks fails. The same proof was run on the synthesized column base (15,113 cells,
-the module that the layout reads) with the 384 regions as black boxes, and it was equivalent in
-641 s with two threads. The script of ``make pnr-equiv`` was also run with that netlist in the place
-of the routed column, beside the routed region: the region was proved first (4 s) and the column
-base next (572 s with three threads). Given the column alone, or the column netlist with the region
-module in it, the script failed the column without a proof, as it should. The earlier flat column, 616,291 routed cells with its regions, ended
+The routed core column of the run before the last (2,828 hold cells, 131,907 routed cells) was also
+proved equivalent, in 192 s. The earlier flat column, 616,291 routed cells with its regions, ended
 without a verdict after 2,694 s.
 
 To show that the periphery proof can fail, two copies of its netlist were changed. In the first, bits

@@ -64,11 +64,11 @@ if {[current_design] eq "lroc_ccol"} {
   }
 
   # The column keeps 500 ps of each window on these ports, from an ideal
-  # clk_per. On the chip the clock tree reaches the column's registers when it
-  # reaches the periphery's, so the delays count from clk_bx at a register of
-  # the column base (cw_reg), restated on clk_bx with the same 500 ps before
-  # and after its edge. Counted from the clock port, the column's own tree
-  # (over 500 ps across this die) would spend the whole share.
+  # clk_per. That budget assumes that the chip's clock reaches the column's
+  # registers when it reaches the periphery's, so the delays count from clk_bx
+  # at a register of the column base (cw_reg), restated on clk_bx with the
+  # same 500 ps before and after its edge. Counted from the clock port, the
+  # column's own tree (over 500 ps across this die) would spend the whole share.
   set base_registers {}
   foreach cell [get_cells cw_reg*] {
     lappend base_registers [list [get_full_name $cell] $cell]

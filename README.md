@@ -190,28 +190,37 @@ property is also a concurrent assertion of its bound checker, which runs in the 
 ### Layout
 
 `make pnr` lays out the two-column build in three blocks, because its matrix holds about 1.1 million
-cells: the region (1,368 cells), the core column, and the periphery (87,192 cells) as the two-column
-top with both core columns cut out at their pins. The routed region is also a hard macro, and the
-core column is its base logic (15,113 cells) around an array of 384 copies of that macro. All three
-come from one config (`pnr/config.mk`) and one SDC (`pnr/lroc_layout.sdc`), which reuses the
-constraints in `syn/`. Synthesis makes each block's netlist, and the router then runs the OpenROAD
-flow scripts on ASAP7 and times both corners after routing, WC (SS, 0.63 V, 100 C) and BC (FF,
-0.77 V, 25 C). Slacks are in ps.
+cells: the region (1,368 cells), the core column, and the periphery (86,991 cells) as the
+two-column top with both core columns cut out at their pins. The routed region is also a hard macro,
+and the core column is its base logic (15,113 cells) around an array of 384 copies of that macro.
+The column's 10,752 pixel-facing ports are placed as pins on M7 over the region macros that they
+join, as the pixel front ends sit over their regions on the chip, and its other ports sit on the
+middle of the bottom edge, which faces the periphery. All three blocks come from one config
+(`pnr/config.mk`) and one SDC (`pnr/lroc_layout.sdc`), which reuses the constraints in `syn/`.
+Synthesis makes each block's netlist, and the router then runs the OpenROAD flow scripts on ASAP7
+and times both corners after routing, WC (SS, 0.63 V, 100 C) and BC (FF, 0.77 V, 25 C). Slacks are
+in ps.
 
 | Block | Cells | Die (um) | Routed nets | Router violations | Setup WC | Setup BC | Hold WC | Hold BC |
 |---|---|---|---|---|---|---|---|---|
 | Region | 1,368 | 23.0 x 23.0 | 1,614 of 1,614 | 0 | +1,411.8 | +1,458.3 | +62.9 | +28.6 |
-| Periphery | 87,192 | 181.1 x 181.1 | 92,131 of 92,131 | 0 | +63.4 | +273.0 | +65.2 | +28.8 |
-| Core column | 15,113 and 384 regions | 470.0 x 702.0 | not routed | - | - | - | - | - |
+| Periphery | 86,991 | 181.1 x 181.1 | 91,876 of 91,876 | 0 | +47.0 | +270.9 | +65.3 | +29.3 |
+| Core column | 15,113 and 384 regions | 470.0 x 702.0 | 157,339 of 157,339 | 0 | +117.8 | +296.5 | +11.1 | +38.4 |
 
-The rows come from `make pnr-region` and `make pnr-periphery` on the RTL at commit `997c2ca`, on a
-machine loaded by other jobs, where the region's flow took 137 s and the periphery's 1,180 s. Every
-port of both blocks carries a minimum and a maximum delay. The core column with the region macros
-has not been laid out to the end yet (see the known issues). `make pnr-equiv PNR_BLOCKS="region
-periphery"` proved the routed region (1,527 cells, 5 s) and the routed periphery (91,831 cells, the
-core columns compared at their pins, 166 s) equal to their RTL. The proof of the column base with
-its regions as black boxes was run on the synthesized base only, and was equivalent in 641 s.
-Section 7 of `doc/design.rst` gives the method, the constraints and the checks.
+The rows come from `make pnr-region`, `make pnr-ccol` and `make pnr-periphery` on the RTL at commit
+`d87fb32`, the three targets that `make pnr` runs, started one after the other with four cores on a
+machine loaded by other jobs, and its summary script passed every check on their results. The flow
+took 243 s for the region (with its macro views), 955 s for the core column and 290 s for the
+periphery. Every port of each block carries a minimum and a maximum delay. In the core column the
+minimum delay of each discriminator input counts from the clock at its own region, and the ports on
+`clk_per` count from the clock at the column base, because the column's own clock tree (610 to 1,139
+ps at WC) would otherwise use up the 500 ps that the column keeps of their windows. The chip's clock
+distribution must therefore reach the column's registers when it reaches the periphery's (see the
+known issues). `make pnr-equiv` then proved the routed region (1,527 cells, 1 s), the routed core
+column base with its 384 region macros compared at their pins (129,656 cells, 161 s) and the routed
+periphery with both core columns compared at their pins (91,576 cells, 33 s) equal to their RTL, in
+195 s in all. Section 7 of `doc/design.rst` gives the method, the constraints, the attempts and the
+checks.
 
 ### Netlist checks
 
@@ -298,10 +307,10 @@ Every feature not yet built, test not yet passing and check not yet run is liste
   settings and the loss and stall counts (`doc/design.rst` section 7.3). The loss and stall counts keep
   only 100 ps of margin by that estimate. The injection strobe has no balanced distribution across
   the chip yet.
-- `make pnr`, `make pnr-equiv` and `make netlist-checks` have not been run since the change of the
-  column phases (control word written in phase 7, column outputs read in phases 1 and 2), the new
-  column port budgets of `syn/lroc_ccol.sdc` and `syn/lroc_periphery.sdc`, and the read-side reset
-  flop of the end-of-column FIFOs. Their figures below are from the RTL before these changes.
+- `make netlist-checks` has not been run since the change of the column phases (control word written
+  in phase 7, column outputs read in phases 1 and 2), the new column port budgets of
+  `syn/lroc_ccol.sdc` and `syn/lroc_periphery.sdc`, and the read-side reset flop of the end-of-column
+  FIFOs. Its figures under Netlist checks are from the RTL before these changes.
 - `model/drain_pipeline.m` still labels the done collection phase 0 and the tag-bus word phase 8. The
   RTL now reads done in phase 2 and writes the control word at the end of phase 7. Done is still read
   before the lookups of phase 3, and the control word is still written after the pushes of phase 6.
@@ -315,13 +324,11 @@ Every feature not yet built, test not yet passing and check not yet run is liste
   16-bit column loss counter (`mon_counters`, `top2_err_loss_saturation`). Each of these points and
   the counter's saturation arm were hit in single runs of the tests in the coverage models, not in
   `make coverage` (design document section 6.4).
-- The core column's layout with the region macros has not been run to the end. Two attempts were
-  stopped by the machine's out-of-memory handler while other jobs held most of its memory: with a
-  29 um pitch and ports on M4 and M5 in the repair after global routing (which ended 23,926 tracks
-  over the derated capacity), and with a 32 um pitch and ports on M6 and M7 in detailed routing
-  (after 65,770 tracks over). `pnr/config.mk` keeps the first settings and skips that repair, which
-  is not yet run. `make pnr` and `make pnr-equiv` therefore fail for the core column, and the routed
-  column's figures and proof are still to come.
+- The core column's layout meets timing only because its `clk_per` ports count from the clock at a
+  register of the column base, and not from an ideal clock at the port as in `syn/lroc_ccol.sdc`. The
+  column's clock tree takes 610 to 1,139 ps at WC across its 470 x 702 um die, so the chip's clock
+  distribution must bring `clk_bx` to the column early by about that much, and no chip-level tree
+  does so yet (`doc/design.rst` sections 7.2 and 7.4).
 - The netlist simulations have no delays, the full 32-column netlist is not simulated, and the stamp
   upset of the RTL tests is not run on the netlist. The equivalence proofs of the two-clock units run
   with the checker's control rule off, so glitches and clock crossings are not checked by them.
