@@ -59,21 +59,21 @@ endif
 # base logic apart, and the control word missed its 500 ps by 134 ps before the
 # clock tree.
 ifeq ($(DESIGN_NICKNAME),ccol)
-export DESIGN_NAME         = lroc_ccol
-export PDN_TCL             = $(PLATFORM_DIR)/openRoad/pdn/BLOCKS_grid_strategy.tcl
-export ADDITIONAL_LEFS     = $(REGION_DIR)/lroc_region.lef
-export ADDITIONAL_GDS      = $(REGION_DIR)/6_final.gds
-export WC_LIB_FILES        = $(WC_NLDM_LIB_FILES) $(REGION_DIR)/lroc_region_WC.lib
-export BC_LIB_FILES        = $(BC_NLDM_LIB_FILES) $(REGION_DIR)/lroc_region_BC.lib
-export MACRO_PLACEMENT_TCL = $(LAYOUT_DIR)region_array.tcl
+export DESIGN_NAME          = lroc_ccol
+export PDN_TCL              = $(PLATFORM_DIR)/openRoad/pdn/BLOCKS_grid_strategy.tcl
+export ADDITIONAL_LEFS      = $(REGION_DIR)/lroc_region.lef
+export ADDITIONAL_GDS       = $(REGION_DIR)/6_final.gds
+export WC_LIB_FILES         = $(WC_NLDM_LIB_FILES) $(REGION_DIR)/lroc_region_WC.lib
+export BC_LIB_FILES         = $(BC_NLDM_LIB_FILES) $(REGION_DIR)/lroc_region_BC.lib
+export MACRO_PLACEMENT_TCL  = $(LAYOUT_DIR)region_array.tcl
 export POST_MACRO_PLACE_TCL = $(LAYOUT_DIR)pixel_pins.tcl
-export PLACE_PINS_ARGS     = -exclude left:* -exclude right:* -exclude top:* \
-                             -exclude bottom:0-185 -exclude bottom:285-470
-export MACRO_PLACE_HALO    = 2 2
-export MAX_ROUTING_LAYER   = M7
-export PLACE_DENSITY       = 0.60
-export DIE_AREA            = 0 0 470 702
-export CORE_AREA           = 3 3 467 699
+export PLACE_PINS_ARGS      = -exclude left:* -exclude right:* -exclude top:* \
+                              -exclude bottom:0-185 -exclude bottom:285-470
+export MACRO_PLACE_HALO     = 2 2
+export MAX_ROUTING_LAYER    = M7
+export PLACE_DENSITY        = 0.60
+export DIE_AREA             = 0 0 470 702
+export CORE_AREA            = 3 3 467 699
 # The repair on global routes took over 20 minutes here and more memory than
 # the shared machine had, and placement has already buffered the long nets,
 # so the column goes from global to detailed routing without it.
