@@ -96,8 +96,14 @@ PNR_NETLISTS_periphery := $(PNR_DIR)/synth/periphery.v $(PNR_DIR)/synth/lroc_cco
 PNR_NETLISTS_ccol      := $(PNR_DIR)/synth/ccol_base.v
 PNR_REGION_RESULTS     := $(CURDIR)/$(PNR_DIR)/region/results/asap7/region/base
 
+# The core column's clock tree may skew its registers by up to 800 ps where
+# data paths gain. In both runs with this setting the tree stayed balanced,
+# because no skewed trial paid, so the figures of the README come from a
+# balanced tree.
+PNR_FLOW_VARS_ccol := CTS_ARGS="-sink_clustering_enable -repair_clock_nets -useful_skew 800"
+
 # block, then make targets of the flow (all steps when none is given)
-PNR_FLOW = $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/pnr/config.mk \
+PNR_FLOW = $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/pnr/config.mk $(PNR_FLOW_VARS_$(1)) \
            DESIGN_NICKNAME=$(1) WORK_HOME=$(CURDIR)/$(PNR_DIR)/$(1) \
            SYNTH_NETLIST_FILES="$(addprefix $(CURDIR)/,$(PNR_NETLISTS_$(1)))" \
            REGION_DIR=$(PNR_REGION_RESULTS) \
@@ -144,9 +150,10 @@ $(PNR_ALL_BLOCKS:%=pnr-%): pnr-%:
 # Equivalence of the routed blocks
 # -----------------------------------------------------------------------------
 # Each routed netlist of $(PNR_BLOCKS) is proved equal to its RTL. The region
-# and the core column are proved whole, since the layout flattens the column.
-# The periphery is proved against the two-column top with the core columns as
-# black boxes, once its column ports are joined to box instances again.
+# is proved whole, and the core column's base with the region macros as black
+# boxes, after the region's proof of the same run. The periphery is proved
+# against the two-column top with the core columns as black boxes, once its
+# column ports are joined to box instances again.
 PNR_EQ_BUDGET ?= 3600
 
 .PHONY: pnr-equiv
