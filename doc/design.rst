@@ -173,16 +173,18 @@ below, with what each leaves out given at the top of its file.
 Model                  Scope                                            Result of ``make model``
 ====================== ================================================ ============================
 ``slot_messages.m``    Messages: trigger, window tagging, read request, No error, 4,682,468 states
-                       timeout, clear, drain, drop, emission and both
+                       timeout, clear, drain, drop, emission and both   in 128 s
                        resets, at 2 slots and 2 columns of 2 entries
 ``drain_pipeline.m``   Crossing by crossing: control word pipeline,     No error, 1,436,740 states
-                       done collection, end-of-column queues, at 2
+                       done collection, end-of-column queues, at 2      in 245 s
                        slots and 2 columns of one entry
 ====================== ================================================ ============================
 
 Both check that no entry holds the tag of a Free slot unless a drop covering that tag is already in
 the control pipeline, that events leave exactly once and in request order, and that nothing
-deadlocks.
+deadlocks. ``drain_pipeline.m`` steps the trigger table through each crossing in phase order, as
+the RTL does: slots are freed in phase 0, the done flags are read in phase 2, and the operation and
+the tag-bus word are written together at the end of phase 7.
 
 4.2 Counterexamples and decisions
 ---------------------------------

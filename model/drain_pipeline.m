@@ -371,7 +371,17 @@ var trig: boolean;
     keep: array[0..SLOTS-1] of Eid;
     kn: Pos;
 begin
-  -- phase 0: done collection and frees of the previous crossing
+  -- phase 0: frees of the previous crossing
+  for s: Tag do
+    if slot[s].freep then
+      if slot[s].st != READING then
+        error "event done for a slot that is not Reading";
+      end;
+      FreeSlot(s);
+    end;
+  end;
+
+  -- phase 2: done collection
   for c: Col do
     if col_done[c] & !mrst then
       if !dr_active then
@@ -391,14 +401,6 @@ begin
         end;
       end;
       NoDrain();
-    end;
-  end;
-  for s: Tag do
-    if slot[s].freep then
-      if slot[s].st != READING then
-        error "event done for a slot that is not Reading";
-      end;
-      FreeSlot(s);
     end;
   end;
 
@@ -618,7 +620,7 @@ begin
     end;
   end;
 
-  -- phase 8: tag-bus word
+  -- phase 7: tag-bus word
   cw.tb_v := false;
   undefine cw.tb_t;
   undefine cw.tb_e;

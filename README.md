@@ -176,15 +176,18 @@ three for each bit.
 
 | Check | Result | Target |
 |---|---|---|
-| `slot_messages` model | no error, 4,682,468 states in 21 s | `make model` |
-| `drain_pipeline` model | no error, 1,436,740 states in 104 s | `make model` |
+| `slot_messages` model | no error, 4,682,468 states in 128 s | `make model` |
+| `drain_pipeline` model | no error, 1,436,740 states in 245 s | `make model` |
 | Region buffer, full size: entry never Free and Tagged, tag only inside its window, each hit drained once, dropped or counted | proved (k-induction) | `make formal` |
 | Trigger table, 4 slots and 2 columns: slot steps, Free left only by a trigger, events offered in request order | proved (k-induction with seven invariants, about 20 s each) | `make formal` |
 | Trigger table, 4 slots: busy follows its two conditions | proved (PDR) | `make formal` |
 | Trigger table, 2 slots and 1 column: a Requested slot is read within 8 crossings and a Reading slot freed within 6, while drains close within 2 crossings and the builder takes and ends events in time | proved (PDR with five invariants, about 65 s) | `make formal` |
 | End-of-column FIFO, 4 hit words and 2 markers: words leave in order and once, markers behind their hits | proved (k-induction) | `make formal` |
 
-The sizes, engines and assumptions of each proof are given in `doc/design.rst` section 5. Each
+The model times come from one run on three cores of a machine loaded by other jobs, where the
+same two models took 21 s and 104 s before, so the `drain_pipeline` run used 245 s of the 300 s
+limit of `make model`. The sizes, engines and assumptions of each
+proof are given in `doc/design.rst` section 5. Each
 property is also a concurrent assertion of its bound checker, which runs in the simulator.
 
 ### Layout
@@ -302,9 +305,6 @@ Every feature not yet built, test not yet passing and check not yet run is liste
   column phases (control word written in phase 7, column outputs read in phases 1 and 2), the new
   column port budgets of `syn/lroc_ccol.sdc` and `syn/lroc_periphery.sdc`, and the read-side reset
   flop of the end-of-column FIFOs. Their figures below are from the RTL before these changes.
-- `model/drain_pipeline.m` still labels the done collection phase 0 and the tag-bus word phase 8. The
-  RTL now reads done in phase 2 and writes the control word at the end of phase 7. Done is still read
-  before the lookups of phase 3, and the control word is still written after the pushes of phase 6.
 - The synthesis tool's estimate of the layout shows the core column run missing `clk_per` by 53 ps at
   its region ports, where the timing report shows +1,298.7 ps and the earlier flat layout of the
   column +762.0 ps.
