@@ -309,7 +309,7 @@ module lroc_tb;
 `ifdef LROC_TB_NO_STAMP_UPSET
     lroc_report::error("stamp upsets need the event-driven simulator");
 `elsif LROC_TB_NETLIST
-    lroc_report::error("stamp upsets need the RTL");
+    netlist_stamp_upset(upset.delta);
 `else
     stamp_value = dut.g_col[1].u_ccol.g_rrow[40].g_rcol[2].u_region.u_rbuf.stamp_reg + upset.delta;
     force dut.g_col[1].u_ccol.g_rrow[40].g_rcol[2].u_region.u_rbuf.stamp_reg = stamp_value;
@@ -325,6 +325,10 @@ module lroc_tb;
 `else
   task automatic netlist_flip(string unit, int copy, int index);
     lroc_report::error("copy upsets on the netlist need the generated upset task");
+  endtask
+
+  task automatic netlist_stamp_upset(int delta);
+    lroc_report::error("stamp upsets on the netlist need the generated upset task");
   endtask
 `endif
 
