@@ -164,7 +164,8 @@ NET_SOURCES  := $(wildcard rtl/*.v rtl/*.vh rtl/lib/*.v) $(LIST_chip) $(LIST_lay
                 syn/lroc.sdc syn/lroc_ccol.sdc syn/lroc_region.sdc tools/synth.tcl
 NET_CELL_DIR := $(FLOW_HOME)/platforms/asap7/verilog/stdcell
 NET_CELLS    := $(wildcard $(NET_CELL_DIR)/*RVT*.v) $(NET_CELL_DIR)/empty.v
-NET_CHECKS   := netlist netlist-equiv netlist-test netlist-xstart netlist-upset
+NET_CHECKS   := netlist netlist-equiv netlist-test netlist-xstart netlist-upset \
+                netlist-desync
 
 NET_RUN = TMPDIR=/tmp SYN_STAGES=$(abspath $(NET_DIR))/stages \
           gatesyn tools/synth.tcl $(1) $(NET_DIR) $(LIST_layout) $(2) $(3) \
@@ -244,10 +245,19 @@ netlist-equiv netlist-equiv-units: $(NET_NETLIST)
 # Simulator runs of the netlist with the kit's cell models, from unknown values.
 # The test mirrors top2_readout_windows of dv/tests.list. The X-start run is the
 # smoke test with every output checked from the end of reset. The upset run is
-# top2_err_scrub, with a task that names the netlist's copy flops.
+# top2_err_scrub and the desync run top2_err_desync, with tasks that name the
+# netlist's copy flops and the stamp flops of the upset region.
 NET_SIM = poppy sim -f dv/tb/tb_netlist.f $(NET_NETLIST) $(addprefix -v ,$(NET_CELLS)) \
           -nospecify --top lroc_tb -GN_COL=2
 NET_TEST_LIMIT ?= 7200
+NET_UPSETS     := $(NET_DIR)/sim/upsets
+
+# check name
+NET_UPSET_TASK = mkdir -p $(NET_UPSETS) && \
+                 python3 dv/tb/lroc_tb_netlist_upsets.py $(NET_NETLIST) \
+                   $(NET_UPSETS)/lroc_tb_netlist_upsets.svh || \
+                 { echo "$(1): FAIL (upset tasks not written)" | \
+                   tee $(NET_DIR)/results/$(1).txt; exit 1; }
 
 netlist-test: $(NET_NETLIST)
 	@mkdir -p $(NET_DIR)/results
@@ -262,12 +272,17 @@ netlist-xstart: $(NET_NETLIST)
 	  $(NET_SIM) --seed 1 +TEST=smoke +SEED=1 +seed=1 +XCHECK
 
 netlist-upset: $(NET_NETLIST)
-	@mkdir -p $(NET_DIR)/results $(NET_DIR)/sim/upsets
-	@python3 dv/tb/lroc_tb_netlist_upsets.py $(NET_NETLIST) \
-	  $(NET_DIR)/sim/upsets/lroc_tb_netlist_upsets.svh || \
-	  { echo "netlist-upset: FAIL (upset task not written)" | \
-	    tee $(NET_DIR)/results/netlist-upset.txt; exit 1; }
+	@mkdir -p $(NET_DIR)/results
+	@$(call NET_UPSET_TASK,$@)
 	@bash tools/netlist_sim.sh netlist-upset $(NET_DIR)/sim/upset.log $(NET_TEST_LIMIT) \
 	  $(NET_DIR)/results/netlist-upset.txt -- \
-	  $(NET_SIM) +incdir+$(NET_DIR)/sim/upsets +define+LROC_TB_NETLIST_UPSETS \
+	  $(NET_SIM) +incdir+$(NET_UPSETS) +define+LROC_TB_NETLIST_UPSETS \
 	  --seed 14 +TEST=scrub +SEED=14 +seed=14
+
+netlist-desync: $(NET_NETLIST)
+	@mkdir -p $(NET_DIR)/results
+	@$(call NET_UPSET_TASK,$@)
+	@bash tools/netlist_sim.sh netlist-desync $(NET_DIR)/sim/desync.log $(NET_TEST_LIMIT) \
+	  $(NET_DIR)/results/netlist-desync.txt -- \
+	  $(NET_SIM) +incdir+$(NET_UPSETS) +define+LROC_TB_NETLIST_UPSETS \
+	  --seed 12 +TEST=desync +SEED=12 +seed=12
