@@ -165,7 +165,7 @@ NET_SOURCES  := $(wildcard rtl/*.v rtl/*.vh rtl/lib/*.v) $(LIST_chip) $(LIST_lay
 NET_CELL_DIR := $(FLOW_HOME)/platforms/asap7/verilog/stdcell
 NET_CELLS    := $(wildcard $(NET_CELL_DIR)/*RVT*.v) $(NET_CELL_DIR)/empty.v
 NET_CHECKS   := netlist netlist-equiv netlist-test netlist-xstart netlist-upset \
-                netlist-desync
+                netlist-desync netlist-resync
 
 NET_RUN = TMPDIR=/tmp SYN_STAGES=$(abspath $(NET_DIR))/stages \
           gatesyn tools/synth.tcl $(1) $(NET_DIR) $(LIST_layout) $(2) $(3) \
@@ -245,8 +245,10 @@ netlist-equiv netlist-equiv-units: $(NET_NETLIST)
 # Simulator runs of the netlist with the kit's cell models, from unknown values.
 # The test mirrors top2_readout_windows of dv/tests.list. The X-start run is the
 # smoke test with every output checked from the end of reset. The upset run is
-# top2_err_scrub and the desync run top2_err_desync, with tasks that name the
-# netlist's copy flops and the stamp flops of the upset region.
+# top2_err_scrub and the desync runs top2_err_desync and top2_err_desync_resync,
+# with tasks that name the netlist's copy flops and the stamp flops of the upset
+# region. Only the resync run reads the desync status and count after a whole
+# sweep of the stamp check, so only it requires the mismatch to be found.
 NET_SIM = poppy sim -f dv/tb/tb_netlist.f $(NET_NETLIST) $(addprefix -v ,$(NET_CELLS)) \
           -nospecify --top lroc_tb -GN_COL=2
 NET_TEST_LIMIT ?= 7200
@@ -286,3 +288,11 @@ netlist-desync: $(NET_NETLIST)
 	  $(NET_DIR)/results/netlist-desync.txt -- \
 	  $(NET_SIM) +incdir+$(NET_UPSETS) +define+LROC_TB_NETLIST_UPSETS \
 	  --seed 12 +TEST=desync +SEED=12 +seed=12
+
+netlist-resync: $(NET_NETLIST)
+	@mkdir -p $(NET_DIR)/results
+	@$(call NET_UPSET_TASK,$@)
+	@bash tools/netlist_sim.sh netlist-resync $(NET_DIR)/sim/resync.log $(NET_TEST_LIMIT) \
+	  $(NET_DIR)/results/netlist-resync.txt -- \
+	  $(NET_SIM) +incdir+$(NET_UPSETS) +define+LROC_TB_NETLIST_UPSETS \
+	  --seed 25 +TEST=desync_resync +SEED=25 +seed=25
