@@ -809,6 +809,12 @@ Target                        Check
                               each of the 18 voted registers is upset in mid-traffic, then two copies
                               of ``INJ_WIDTH``, and the register values and the correction count are
                               read back and compared with the model
+``make netlist-desync``       Test ``desync`` with seed 12 (``top2_err_desync`` on the RTL): the stamp
+                              of one region is moved by 37 in mid-traffic, and the hits that the
+                              resync drops in that region are counted and compared with the model
+``make netlist-resync``       Test ``desync_resync`` with seed 25 (``top2_err_desync_resync`` on the
+                              RTL): the same upset without traffic, with the desync status and count
+                              read after a whole sweep of the stamp check and compared with the model
 ============================= ========================================================================
 
 The simulator runs use the PDK's cell models without delays and start from unknown values in every
@@ -817,49 +823,61 @@ register. The reset pins are low from the start and are released in crossing 2, 
 
 The testbench runs the netlist with ``LROC_TB_NETLIST`` defined (``dv/tb/tb_netlist.f``). The
 define drops the ``N_COL`` override, which the netlist does not have, and no checker is bound,
-because the units that the checkers bind into are flattened in the netlist. A stamp upset reaches
-into a region and is refused there as an error. A copy upset goes through a task that
-``dv/tb/lroc_tb_netlist_upsets.py`` writes from the netlist for each copy flop of ``lroc_cfg``. The
-three copies of a bit share one data net, so the task forces the flop cell's inner data net across
-one rising ``clk_per`` edge instead, and the copy alone takes the complement of its next value. The
-RTL run flips the copy between edges, so the upset is seen one ``clk_per`` cycle later in the
-netlist run.
+because the units that the checkers bind into are flattened in the netlist. The upsets go through
+tasks that ``dv/tb/lroc_tb_netlist_upsets.py`` writes from the netlist. A copy upset has one task
+branch for each copy flop of ``lroc_cfg``. The three copies of a bit share one data net, so the task
+forces the flop cell's inner data net across one rising ``clk_per`` edge instead, and the copy alone
+takes the complement of its next value. The RTL run flips the copy between edges, so the upset is
+seen one ``clk_per`` cycle later in the netlist run.
+
+A stamp upset names the nine stamp flops of ``lroc_region`` (``u_rbuf.stamp_reg``) inside the upset
+region's instance (``g_col[1].u_ccol`` and ``g_rrow[40].g_rcol[2].u_region``). It forces the state
+nets of these cells to the moved stamp in the middle of the crossing, as the RTL run forces the
+register. A released force on a state net leaves the value stored in the cell's primitive as it was,
+so the force is held across the next ``clk_bx`` edge, at which the flops store the next stamp
+counted from the moved one, and released 1.25 ns after it. From that edge on the stamp follows the
+RTL run.
 
 8.3 Results
 -----------
 
-The results of one run of ``make netlist-checks`` from an empty build folder, which took 13
-minutes, and of one run of ``make netlist-equiv-units`` are listed below. Times are wall times on a
-shared machine with up to three threads. These runs came before the register on the effective
-latency and the builder's change to the trailer's matrix-reset flag. A later run of ``make
-netlist-checks`` on the RTL with both changes passed every check, with 1,173,224 cells and a worst
-slack of +38.7 ps in the chip run, in 18.5 minutes at low priority beside other jobs.
+The results of one run of ``make netlist-checks`` from an empty build folder on the current RTL are
+listed below. It took 26.2 minutes with three threads on a machine loaded by other jobs. The two
+stamp upset checks were added after that run and were run alone on the same netlist. A second run
+of ``make netlist-checks`` on that netlist, with all seven checks and no new synthesis, passed every
+one with the same figures in 31.6 minutes, where the equivalence took 570 s and the resync run 990 s
+beside heavier jobs. Times are wall times.
 
 ====================== ======= =========================================================== ========
 Check                  Result  Figures                                                     Time
 ====================== ======= =========================================================== ========
-Synthesis              Pass    1,172,830 cells: 122,206 outside the regions and 768         96 s
+Synthesis              Pass    1,173,156 cells: 122,532 outside the regions and 768         303 s
                                regions of 1,368 cells; worst setup slack of the chip run
-                               +38.8 ps
-Equivalence            Pass    Region, 1,368 cells; chip run, 122,206 cells with 768        622 s
-                               regions as black boxes
-Equivalence by unit    Pass    13 proofs: region; core column, 15,121 cells with 384        374 s
-                               regions as black boxes (320 s); ten periphery units of
-                               17 (``lroc_rst``) to 27,882 cells (``lroc_trig``), 15 s
-                               at most; top level, 7 cells with 16 black boxes
-Top-level test         Pass    1,025 crossings, 24 events, 57 hits                          17 s
-Start from X           Pass    Every output known in 4,095 ``clk_per`` cycles from          13 s
+                               +157.0 ps
+Equivalence            Pass    Region, 1,368 cells (8 s); chip run with 768 regions as      1,070 s
+                               black boxes (1,062 s)
+Top-level test         Pass    1,025 crossings, 24 events, 57 hits                          20 s
+Start from X           Pass    Every output known in 4,095 ``clk_per`` cycles from          11 s
                                crossing 4 (414 crossings), and unknown in the first 11
                                cycles
-Copy upsets            Pass    516 copy flops named; 1,454 crossings, 31 events, 15 hits    24 s
+Copy upsets            Pass    516 copy flops named; 1,454 crossings, 31 events, 15 hits    168 s
+Stamp upset            Pass    9 stamp flops named; 2,130 crossings, 52 events, 52 hits     170 s
+Stamp upset, resync    Pass    9 stamp flops named; 4,558 crossings, 30 events, 30 hits     291 s
 ====================== ======= =========================================================== ========
 
-To show that the checks can fail, one ``NAND2x1`` cell of a copy of the region's netlist was made
-an ``AND2x2``. The region proof reported the copy not equivalent, and the top-level test failed on
-it with a lane that lost block lock in crossing 83.
+``make netlist-equiv-units`` was not run on the current RTL. Its last run, before the register on
+the effective latency and the builder's change to the trailer's matrix-reset flag, passed all 13
+proofs in 374 s: the region, the core column (15,121 cells with 384 regions as black boxes, 320 s),
+ten periphery units of 17 (``lroc_rst``) to 27,882 cells (``lroc_trig``, 15 s at most), and the top
+level (7 cells with 16 black boxes).
+
+To show that the checks can fail, one ``NAND2x1`` cell of a copy of the region's netlist was made an
+``AND2x2``. The region proof reported the copy not equivalent, and the top-level test failed on it
+with a lane that lost block lock in crossing 83. A run of the stamp upset test with the stamp forced
+to its own value failed at the two reads of column 1's loss count.
 
 The proofs are of the synthesized netlist, not of a routed one, and the runs have no delays, so
 neither stands for a layout or for timing. The chip proof runs with the control rule off, because
 the design has two clocks, so glitches on clocks and resets and the crossings between the clocks
-are not checked by it. The stamp upset of the RTL tests is not run on the netlist, and only the
-three tests above are run on it. The full 32-column netlist is not simulated.
+are not checked by it. Only the five tests above are run on the netlist, and the full 32-column
+netlist is not simulated.

@@ -88,7 +88,7 @@ and test). The targets can also be run one at a time.
 | `make synth` | synthesis and timing of the full design at the slow corner, outside CI |
 | `make pnr` | synthesis, layout and timing at both corners of the two-column build, unit by unit, outside CI |
 | `make pnr-equiv` | equivalence of each block's routed netlist with its RTL, outside CI |
-| `make netlist-checks` | equivalence, one top-level test, a start from unknown values and the copy upsets on the synthesized two-column netlist, outside CI |
+| `make netlist-checks` | equivalence, one top-level test, a start from unknown values, the copy upsets and the stamp upset on the synthesized two-column netlist, outside CI |
 
 ## Measured results
 
@@ -219,17 +219,24 @@ Section 7 of `doc/design.rst` gives the method, the constraints and the checks.
 ### Netlist checks
 
 `make netlist-checks` synthesizes the two-column build as `make synth` does the chip and checks the
-netlist. The figures below come from one run of the current RTL, which took 18.5 minutes on three
-cores shared with other jobs. Synthesis gives 1,173,224 cells, with +38.7 ps of `clk_per` slack in its
-chip run.
+netlist. The figures below come from one run of the current RTL with `NPROC=3` on a machine loaded
+by other jobs, which took 26.2 minutes (synthesis 303 s, equivalence 1,070 s). The two stamp upset
+checks were added after that run and were first run alone on the same netlist, by
+`make netlist-desync` and `make netlist-resync`. A second run of `make netlist-checks` on that
+netlist, with all seven checks and no new synthesis, passed every one in 31.6 minutes. A run of
+`top2_err_desync` with the stamp forced to its own value failed at the two reads of column 1's loss
+count, so that check sees the upset. Synthesis gives 1,173,156 cells, with +157.0 ps of `clk_per`
+slack in its chip run.
 
 | Check | Result | Target |
 |---|---|---|
-| Equivalence with the RTL: the region, and the rest with the 768 regions compared at their pins | equivalent | `make netlist-equiv` |
-| Equivalence unit by unit: region, core column and each periphery unit | 13 of 13 equivalent, in a run before the last two RTL changes | `make netlist-equiv-units` |
-| `top2_readout_windows` run on the netlist with the PDK's cell models | passed, 24 events | `make netlist-test` |
-| Start from unknown values: `busy_o`, `lane_o`, `trim_o` and `inj_o` known from the first crossing after reset | passed | `make netlist-xstart` |
+| Equivalence with the RTL: the region, and the rest with the 768 regions compared at their pins | equivalent (8 s and 1,062 s) | `make netlist-equiv` |
+| Equivalence unit by unit: region, core column and each periphery unit | 13 of 13 equivalent on an earlier RTL, not run on the current one | `make netlist-equiv-units` |
+| `top2_readout_windows` run on the netlist with the PDK's cell models | passed, 24 events in 1,025 crossings | `make netlist-test` |
+| Start from unknown values: `busy_o`, `lane_o`, `trim_o` and `inj_o` known from the first crossing after reset | passed, every output known in 4,095 `clk_per` cycles from crossing 4 | `make netlist-xstart` |
 | One copy of each of the 18 voted registers upset in mid-traffic, then two copies of one | corrected and counted as the model predicts | `make netlist-upset` |
+| `top2_err_desync` run on the netlist, with the stamp of one region moved through its flops | passed, 2,130 crossings, the hits dropped at the resync counted as the model predicts | `make netlist-desync` |
+| `top2_err_desync_resync` run on the netlist, the same upset read after a whole sweep of the stamp check | passed, 4,558 crossings, desync status and count as the model predicts | `make netlist-resync` |
 
 ### Coverage
 
@@ -301,7 +308,7 @@ Every feature not yet built, test not yet passing and check not yet run is liste
   settings and the loss and stall counts (`doc/design.rst` section 7.3). The loss and stall counts keep
   only 100 ps of margin by that estimate. The injection strobe has no balanced distribution across
   the chip yet.
-- `make pnr`, `make pnr-equiv` and `make netlist-checks` have not been run since the change of the
+- `make pnr` and `make pnr-equiv` have not been run since the change of the
   column phases (control word written in phase 7, column outputs read in phases 1 and 2), the new
   column port budgets of `syn/lroc_ccol.sdc` and `syn/lroc_periphery.sdc`, and the read-side reset
   flop of the end-of-column FIFOs. Their figures below are from the RTL before these changes.
@@ -322,9 +329,15 @@ Every feature not yet built, test not yet passing and check not yet run is liste
   (after 65,770 tracks over). `pnr/config.mk` keeps the first settings and skips that repair, which
   is not yet run. `make pnr` and `make pnr-equiv` therefore fail for the core column, and the routed
   column's figures and proof are still to come.
-- The netlist simulations have no delays, the full 32-column netlist is not simulated, and the stamp
-  upset of the RTL tests is not run on the netlist. The equivalence proofs of the two-clock units run
-  with the checker's control rule off, so glitches and clock crossings are not checked by them.
+- The netlist simulations have no delays, and the full 32-column netlist is not simulated. The
+  equivalence proofs of the two-clock units run with the checker's control rule off, so glitches and
+  clock crossings are not checked by them.
+- In `top2_err_desync` the desync status and count are read before the model's window for the stamp
+  check has closed. At a desync interval of 1 a sweep of the stamp check takes three crossings per
+  region (2,312 crossings with two columns), while the resync follows the upset after 1,148
+  crossings, so those reads accept a mismatch not yet found. That test therefore requires only the
+  losses at the resync, and `top2_err_desync_resync` is the one that requires the mismatch to be
+  found.
 - The formal proofs run at reduced sizes (4 slots for the slot steps and busy, 2 slots and one column
   for the read bound, 4 words for the end-of-column FIFO). The read bound assumes no reset after the
   first crossing, `TIMEOUT` 0, and a builder that takes and ends events within a few cycles. The
