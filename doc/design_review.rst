@@ -68,18 +68,19 @@ The findings of the first review are listed in the following table.
      - Full-matrix target runs overrun the CI time.
      - high
      - Sparse models, one full-matrix build configured at run time, target runs as parallel jobs.
-     - The ``target_*`` runs, started first and beside the Verilator builds by ``make test``. Build and
-       run times in the README.
+     - The ``target_*`` runs, started longest limit first by ``make test``, which counts builds and runs
+       against the cores. Build and run CPU times in the README, which lists the 2-core CI time as a
+       known issue.
    * - 10
      - Builder read loop is about 19 logic levels at 400 MHz.
      - medium
      - Registered end-of-column heads and marker status.
-     - ``make synth`` on the full chip: the path that starts at the periphery reset and runs through the end-of-column valid gating and the read loop into the item FIFO misses by 11.0 ps, about 1,000 ps of it on the unbuffered reset net (listed as a known issue). ``make pnr``: the two-column periphery meets setup at WC by +63.4 ps after layout.
+     - ``make synth`` on the full chip meets ``clk_per`` by +101.8 ps, with no end-of-column FIFO among the worst paths once each FIFO gates its outputs from a read-side reset flop of its own. ``make pnr``: the two-column periphery meets setup at WC by +47.0 ps after layout.
    * - 11
      - Two-column layout of about 0.7 million cells has no stated run time.
      - low
      - Size and run time to be stated in the README.
-     - ``make pnr`` lays out the two-column build unit by unit (region, core column of 540,425 cells, periphery of 87,192 cells) in 32 minutes on three cores, as the README states.
+     - ``make pnr`` lays out the two-column build in three blocks (region of 1,368 cells, core column of 15,113 cells around 384 region macros, periphery of 86,991 cells), in 243 s, 955 s and 290 s of flow time on four cores, as the README states.
 
 1.2 Second review
 -----------------

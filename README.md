@@ -259,52 +259,61 @@ listed with its reason in `dv/coverage/exclusions.txt`.
 
 The unit tests and the two-column tests feed the figures. The two-column tests run on one flat
 Verilator model with every checker of `dv/tb/tb_matrix.f` bound, which leaves out the region buffer
-checker, so that checker is exercised at the top level only by the nine `top2_sim_` copies in the
-simulator.
+checker, so that checker is exercised at the top level by the nine `top2_sim_` copies in the
+simulator and at unit level by the region and core column tests. The figures below come from the
+`make ci` run of the suite section. The cover points and the test that first reached each are listed
+in section 6.4 of `doc/design.rst`.
 
-No run of `make coverage` over the whole unit and two-column part has finished yet, so the stage has
-no figures. The former coverage run, which built models of its own, last gave 1,564 of 1,564 lines,
-639 of 640 branches and 11 of 11 cover points, in a run that failed on two time-outs.
+| Quantity | Figure | Target |
+|---|---|---|
+| Lines of `rtl/` | 1,562 of 1,562 (100.0%) | `make coverage` |
+| Branches of `rtl/` | 640 of 640 (100.0%), one range excluded | `make coverage` |
+| Cover points of the checkers | 56 of 56 hit | `make coverage` |
+| Instrumented runs | 132 | `make coverage` |
 
 ### Suite
 
-The suite has 195 tests: unit tests of the region, the core column with its end-of-column FIFO, the
-trigger table and the event builder in Verilator and the simulator, 54 two-column top-level tests on a
-flat Verilator model, 9 simulator copies of two-column tests with the region buffer checker bound, 21
-full-matrix top-level tests in the simulator, 2 full-matrix top-level tests in Verilator, and the 8
-target runs. `make test` builds one Verilator model per top, file list and build arguments. Builds and
-runs share `NPROC` slots: a build takes one slot to verilate and half the slots to compile, a waiting
-build step starts before any waiting run, and runs start longest time limit first. The simulator
-compiles each test for itself (about 8 s on the full matrix), because its random start state needs a
-compile per run. `build/test/times.txt` lists the wall and CPU seconds of every build and run.
+The suite has 198 tests: 101 unit tests of the region, the core column with its end-of-column FIFO,
+the trigger table, the event builder and the monitoring unit in Verilator and the simulator, 55
+two-column top-level tests on a flat Verilator model, 11 two-column tests in the simulator (nine
+copies with the region buffer checker bound, the two-column stress run and the testbench self-test),
+20 full-matrix top-level tests in the simulator, 2 full-matrix top-level tests in Verilator, and 9
+full-matrix target and stress runs in the simulator. `make test` builds one
+Verilator model per top, file list and build arguments. Builds and runs share `NPROC` slots, so the
+runner never starts more jobs than the machine has cores: a build takes one slot to verilate and half
+the slots to compile, a waiting build step starts before any waiting run, and runs start longest time
+limit first. The simulator compiles each test for itself, about 30 s of CPU time on the full matrix,
+because its random start state needs a compile per run, and it simulates each test on one thread.
+`build/test/times.txt` lists the wall and CPU seconds of every build and run.
 
-The figures below come from `bash .ci/run` on an 8-core machine, before the two-column tests moved to
-Verilator and coverage joined CI.
-
-| Quantity | Figure | Target that measured it |
-|---|---|---|
-| `bash .ci/run`, whole | 22.5 minutes | `make ci` |
-| Lint of both builds with the format check, the elaboration check and the proofs | 44 s, 8 s and 57 s | `make lint`, `make elab`, `make formal` |
-| Planted faults, all 30 rows | 314 s, 27 killed and 3 proved equivalent | `make mutants` |
-| Tests, 180 passed and 0 failed | 925 s, the longest Verilator build 701 s | `make test` |
-| Longest run, `target_trailer` (81,433 crossings) | 595 s | `make test` |
-
-The two-column part was then timed with `TEST_FILTER` on a shared machine whose load average stayed
-between 25 and 60 on 8 cores, so its wall times are only a rough guide.
+The figures below come from one `bash .ci/run` of this RTL and test list from a clean clone, run with
+`NPROC=5` on the 8-core machine while layout, synthesis and netlist runs of other work held the
+other cores (load average 10 to 40), so the wall times are above those of an idle machine.
 
 | Quantity | Figure | Target that measured it |
 |---|---|---|
-| Flat two-column model with coverage, verilation | 100 s CPU | `make test` |
-| The same model, C++ compile at -O0 | 448 s CPU | `make test` |
-| The same model at -Os | stopped at the 1,800 s build limit, one of its two compile units past 886 s CPU | `make test` |
-| Unit models with coverage, whole build | region 87 to 98 s, event builder 118 to 126 s, trigger table 238 s CPU | `make test` |
-| Core-column unit model with coverage | verilation 112 s CPU, compile at -Os not finished after 20 minutes | `make test` |
-| Trigger table random runs with coverage (`trig_random_auto_1`, `_2`) | 63 s and 62 s (15.5 s and 15.0 s CPU) | `make test` |
-| Nine two-column tests in Verilator (`top2_consecutive_off7`, `_off14`, `top2_random_traffic`, `top2_svc_lanes`, `_lanes_off9`, `_share`, `_registers`, `_pixel_config`, `_inj_collision`) | 1,234 s in all, 393 s CPU | `make test` |
-| The same nine tests in the simulator before the move | 2,041 s in all | `make test` |
-| `top2_sim_err_desync_resync` in the simulator | 146 s (94 s CPU), 4,558 crossings | `make test` |
+| Lint, elaboration check and proofs | 250 s, 45 s and 484 s | `make lint`, `make elab`, `make formal` |
+| Tests, 198 passed and 0 failed | 3,538 s, with 11,191 s of CPU time in the runs and 2,259 s in the 8 builds | `make test` |
+| Coverage | 3 s | `make coverage` |
+| Planted faults, all 30 rows | 165 s, 27 killed and 3 proved equivalent, with each catching test's verdict on the unchanged RTL taken from the test run | `make mutants` |
+| `bash .ci/run`, whole | 75 minutes (4,487 s), with the stages above in that order | `make ci` |
 
-Neither the whole suite with these changes nor CI has been timed on 8 or on 2 cores.
+The CPU time of the test runs falls into the groups below. The longest build is the core column unit
+bench (828 s of CPU time), and the longest run `target_trailer` (1,198 s).
+
+| Group | Runs | CPU time (s) |
+|---|---|---|
+| Full-matrix target and stress runs in the simulator | 9 | 3,706 |
+| Two-column tests in Verilator, compiled at -O0 with coverage | 55 | 3,635 |
+| Full-matrix top-level tests in the simulator, with the self-test | 21 | 2,365 |
+| Unit tests in Verilator | 77 | 715 |
+| Two-column tests in the simulator, with the two-column stress run | 10 | 566 |
+| Full-matrix tests in Verilator | 2 | 138 |
+| Unit tests in the simulator | 24 | 64 |
+
+A 2-core machine has not run the suite. Divided over two cores, the CPU time of the tests and builds
+alone comes to about 112 minutes, so `bash .ci/run` there would exceed CI's 120 minutes (see the known
+issues).
 
 ## Faults planted for test
 
@@ -314,7 +323,9 @@ units listed in `dv/mutants/enabled.txt`, which now holds every unit of the tabl
 in CI. 27 rows are killed by their catching tests. The other three change the reset value of a
 register that no input sequence can observe (m05 in the trigger table, m16 in the block packer and
 m20 in the end-of-column FIFO), and each is proved equivalent to the unchanged unit at its ports by
-eqy, from a proof file named in the table. No row is waived. See `dv/mutants/README.rst`.
+eqy, from a proof file named in the table. No row is waived. Every catching test is a simulator run
+(`top2_sim_`, `trig_sim_`, `ccol_sim_` or `region_sim_`), which compiles in seconds for each mutated
+tree. See `dv/mutants/README.rst`.
 
 ## Releases
 
@@ -341,16 +352,19 @@ Every feature not yet built, test not yet passing and check not yet run is liste
   only 100 ps of margin by that estimate. The injection strobe has no balanced distribution across
   the chip yet.
 - The synthesis tool's estimate of the layout shows the core column run missing `clk_per` by 53 ps at
-  its region ports, where the timing report shows +1,298.7 ps and the earlier flat layout of the
-  column +762.0 ps.
-- `make coverage` has no finished run over the whole unit and two-column part, so the coverage
-  figures and the cover points of the new stage are not known. The flat two-column Verilator model
-  is compiled at -O0, because at -Os one function of the core column (about 77,000 lines) kept the
-  compiler busy past the build limit. Building it with `-fno-gate` and `-fno-dfg`, as the
-  full-matrix model is, has not been tried. The core-column unit model, built at -Os with coverage,
-  had not finished compiling after more than 20 minutes on the loaded machine, and the old runner's
-  build of it without coverage stopped at the 1,800 s limit on the same machine, so `ccol_random_1`
-  and `ccol_random_2` have not yet run with coverage.
+  its ports, where the timing report of the same run shows +398.3 ps and the routed column +117.8 ps
+  at WC.
+- CI has not been run on a 2-core machine, and by the CPU time of the 8-core run it would not fit
+  there. Nor has it been timed on an idle 8-core machine: its one run here took 75 minutes with five
+  jobs beside other work, against the 30-minute aim. The tests and builds took 13,450 s of CPU time, about 112 minutes over two cores before
+  lint, the proofs and the planted faults, against CI's 120 minutes and the 100-minute aim. Running
+  each simulator test on one thread, building each model once with the builds counted against the
+  cores, taking coverage from the test runs, and letting the planted faults reuse the tests' verdicts
+  and catch in the simulator were the steps taken. The largest remaining costs are the full-matrix runs
+  in the simulator (6,071 s) and the two-column Verilator model, which is compiled at -O0 because at
+  -Os one function of the core column (about 77,000 lines) kept the compiler busy past the build limit
+  (3,635 s in its 55 runs). The full-matrix Verilator model ran `top_random_traffic` in 87 s of CPU
+  time against 345 s in the simulator, but binds none of the checkers.
 - The core column's layout meets timing only because its `clk_per` ports count from the clock at a
   register of the column base, and not from an ideal clock at the port as in `syn/lroc_ccol.sdc`. The
   column's clock tree takes 610 to 1,139 ps at WC across its 470 x 702 um die, so the chip's clock
