@@ -62,7 +62,7 @@ sees the registers through `sw/lroc_regs.h`.
 | `dv/unit/` | testbenches of the region, of the core column with its end-of-column FIFO, of the trigger table, of the event builder and of the monitoring unit |
 | `dv/checkers/` | bound assertion checkers |
 | `dv/mutants/` | drawn RTL faults, the script that runs them and the equivalence proofs of three rows |
-| `dv/coverage/` | the line and branch coverage run and its exclusions |
+| `dv/coverage/` | the reader of the test runs' coverage data and its exclusions |
 | `formal/` | SymbiYosys proofs of the region buffer, the trigger table and the end-of-column FIFO |
 | `model/` | Murphi models of the slot protocol and the drain pipeline |
 | `syn/` | timing constraints of the chip, the core column, the region and the layout's periphery |
@@ -73,8 +73,8 @@ sees the registers through `sw/lroc_regs.h`.
 
 ## Running
 
-The test command is `bash .ci/run`, which checks the tools and runs `make ci` (lint, elab, formal, mutants,
-test and coverage). The targets can also be run one at a time.
+The test command is `bash .ci/run`, which checks the tools and runs `make ci` (lint, elab, formal,
+test, coverage and mutants, ending with the test summary). The targets can also be run one at a time.
 
 | Target | What it runs |
 |---|---|
@@ -98,7 +98,8 @@ The targets of the requirements are measured by the `target_*` runs of `make tes
 matrix, with the sensor model at the stated occupancy (design occupancy is 1e-4 hits per pixel per
 crossing in two-pixel clusters). Each run fails when its target is missed and prints its figure on a
 `FIGURE` line. First-block figures count crossings from the last bit of the trigger or read-request
-frame, and trailer figures from the trigger crossing.
+frame, and trailer figures from the trigger crossing. Every figure below is that of the `make ci` run
+of the suite section.
 
 | Quantity | Target | Measured | Test |
 |---|---|---|---|
@@ -186,9 +187,9 @@ three for each bit.
 
 The model times come from one run on three cores of a machine loaded by other jobs, where the
 same two models took 21 s and 104 s before, so the `drain_pipeline` run used 245 s of the 300 s
-limit of `make model`. The sizes, engines and assumptions of each
-proof are given in `doc/design.rst` section 5. Each
-property is also a concurrent assertion of its bound checker, which runs in the simulator.
+limit of `make model`. The proofs passed in the `make ci` run of the suite section. The sizes,
+engines and assumptions of each proof are given in `doc/design.rst` section 5. Each property is
+also a concurrent assertion of its bound checker, which runs in the simulator.
 
 ### Layout
 
@@ -288,32 +289,36 @@ because its random start state needs a compile per run, and it simulates each te
 
 The figures below come from one `bash .ci/run` of this RTL and test list from a clean clone, run with
 `NPROC=5` on the 8-core machine while layout, synthesis and netlist runs of other work held the
-other cores (load average 10 to 40), so the wall times are above those of an idle machine.
+other cores (load average 10 to 40), so the wall times are above those of an idle machine. The
+two-column Verilator model was still compiled at -O0 in that run, and its 55 tests were run again at
+-O1, the setting of the test list, on the otherwise idle machine.
 
 | Quantity | Figure | Target that measured it |
 |---|---|---|
 | Lint, elaboration check and proofs | 250 s, 45 s and 484 s | `make lint`, `make elab`, `make formal` |
 | Tests, 198 passed and 0 failed | 3,538 s, with 11,191 s of CPU time in the runs and 2,259 s in the 8 builds | `make test` |
 | Coverage | 3 s | `make coverage` |
+| The 55 two-column Verilator tests again, after the model moved from -O0 to -O1 | 55 passed, 352 s of CPU time in the runs against 3,635 s, and 1,416 s in the build against 485 s | `make test` with `TEST_FILTER` |
 | Planted faults, all 30 rows | 165 s, 27 killed and 3 proved equivalent, with each catching test's verdict on the unchanged RTL taken from the test run | `make mutants` |
 | `bash .ci/run`, whole | 75 minutes (4,487 s), with the stages above in that order | `make ci` |
 
-The CPU time of the test runs falls into the groups below. The longest build is the core column unit
+The CPU time of the test runs in the `bash .ci/run` falls into the groups below. The longest build is the core column unit
 bench (828 s of CPU time), and the longest run `target_trailer` (1,198 s).
 
 | Group | Runs | CPU time (s) |
 |---|---|---|
 | Full-matrix target and stress runs in the simulator | 9 | 3,706 |
-| Two-column tests in Verilator, compiled at -O0 with coverage | 55 | 3,635 |
+| Two-column tests in Verilator with coverage, at -O0 (352 s at -O1) | 55 | 3,635 |
 | Full-matrix top-level tests in the simulator, with the self-test | 21 | 2,365 |
 | Unit tests in Verilator | 77 | 715 |
 | Two-column tests in the simulator, with the two-column stress run | 10 | 566 |
 | Full-matrix tests in Verilator | 2 | 138 |
 | Unit tests in the simulator | 24 | 64 |
 
-A 2-core machine has not run the suite. Divided over two cores, the CPU time of the tests and builds
-alone comes to about 112 minutes, so `bash .ci/run` there would exceed CI's 120 minutes (see the known
-issues).
+A 2-core machine has not run the suite. With the two-column model at -O1, the CPU time of the tests
+and builds comes to about 11,100 s, about 93 minutes divided over two cores before lint, the proofs
+and the planted faults, so `bash .ci/run` there would come close to CI's 120 minutes and above its
+100-minute aim (see the known issues).
 
 ## Faults planted for test
 
@@ -337,9 +342,13 @@ whose own `bash .ci/run` passed. No release is marked in the repository by any o
 | 0.1 | State the CI run time in the README | the full-size top level end to end with no stand-ins: one lane, one-crossing windows and directed hits at known crossings and latencies |
 | 0.2 | State the measured CI time in the README | trigger windows, read requests, 64 tags in flight, busy, and the latency and occupancy targets on the full matrix under random traffic |
 | 0.3 | State the measured CI figures and the releases in the README | desync detection and resync, tag and bunch checks, scrubbing, clear under traffic and error flags at the top level, with the formal proofs closed and all 30 planted faults in CI |
+| 1.0 | Record release 1.0 and the sign-off figures in the README | four lanes, injection, monitoring and readback with every cover point hit, coverage in CI, region-overflow counts under stress, full-chip timing met, the final RTL laid out and routed in all three blocks with every routed netlist proved equal to its RTL, and the netlist checks with the stamp upsets |
 
 Release 0.3 did not meet every check outside CI: the routed core column's proof was left undecided,
-and `make synth` missed `clk_per` by 11.0 ps on the full chip at that release.
+and `make synth` missed `clk_per` by 11.0 ps on the full chip at that release. Release 1.0 passes
+lint, elab, formal, test, coverage and mutants in CI, and `make synth`, `make pnr`, `make pnr-equiv`
+and `make netlist-checks` on its RTL, with the figures above. Its open points, none of them a known
+data corruption or hang, are the known issues below.
 
 ## Known issues
 
@@ -354,17 +363,16 @@ Every feature not yet built, test not yet passing and check not yet run is liste
 - The synthesis tool's estimate of the layout shows the core column run missing `clk_per` by 53 ps at
   its ports, where the timing report of the same run shows +398.3 ps and the routed column +117.8 ps
   at WC.
-- CI has not been run on a 2-core machine, and by the CPU time of the 8-core run it would not fit
-  there. Nor has it been timed on an idle 8-core machine: its one run here took 75 minutes with five
-  jobs beside other work, against the 30-minute aim. The tests and builds took 13,450 s of CPU time, about 112 minutes over two cores before
-  lint, the proofs and the planted faults, against CI's 120 minutes and the 100-minute aim. Running
-  each simulator test on one thread, building each model once with the builds counted against the
-  cores, taking coverage from the test runs, and letting the planted faults reuse the tests' verdicts
-  and catch in the simulator were the steps taken. The largest remaining costs are the full-matrix runs
-  in the simulator (6,071 s) and the two-column Verilator model, which is compiled at -O0 because at
-  -Os one function of the core column (about 77,000 lines) kept the compiler busy past the build limit
-  (3,635 s in its 55 runs). The full-matrix Verilator model ran `top_random_traffic` in 87 s of CPU
-  time against 345 s in the simulator, but binds none of the checkers.
+- CI has not been run on a 2-core machine, and by the CPU time of the 8-core run it would take about
+  100 to 120 minutes there, above the 100-minute aim and close to CI's limit of 120. Nor has it been
+  timed on an idle 8-core machine: its one run here took 75 minutes with five jobs beside other
+  work, against the 30-minute aim. The tests and builds take about 11,100 s of CPU time with the
+  two-column model at -O1. Running each simulator test on one thread, counting builds against the
+  cores, taking coverage from the test runs, letting the planted faults reuse the tests' verdicts and
+  catch in the simulator, and compiling the two-column model at -O1 were the steps taken. The
+  largest remaining cost is the 29 full-matrix runs in the simulator (6,071 s). The full-matrix
+  Verilator model ran a random traffic test in 87 s of CPU time against 345 s in the simulator, but
+  binds none of the checkers.
 - The core column's layout meets timing only because its `clk_per` ports count from the clock at a
   register of the column base, and not from an ideal clock at the port as in `syn/lroc_ccol.sdc`. The
   column's clock tree takes 610 to 1,139 ps at WC across its 470 x 702 um die, so the chip's clock
