@@ -19,6 +19,7 @@ lroc_trig       1           clk_per   64 slots, tag bus, request queue, drain se
 lroc_mon        1           clk_per   counters, bunch counter, reference stamp, reload, desync,
                                       injection, service blocks
 lroc_evb        1           clk_per   header, column merge, row delta, hit cap, trailer, packing
+lroc_evb_tree   1           clk_per   row accumulators and tree-record encoder of the tree format
 lroc_stripe     1           clk_per   round-robin distribution of data blocks to the lanes
 lroc_lane       4           clk_per   block FIFO, service share, idle, scrambler, gearbox
 lroc_ccol       N_COL       clk_bx    column base, 384 regions, drain tree, markers, loss sum
@@ -159,6 +160,55 @@ a read in the next cycle. A stamp check request from ``lroc_mon`` accepted by ``
 ``a`` is evaluated by the regions in ``a + 1`` and answered in ``a + 2`` with the stamp of ``a + 1``.
 Register blocks pass from ``lroc_cfg`` through ``lroc_mon``, which merges them with monitoring blocks
 into one service stream for lane 0.
+
+3.6 Builder items
+-----------------
+
+Inside ``lroc_evb`` the column walk writes items into a four-entry item FIFO. ``lroc_evb_tree`` reads
+them, turns the hits of tree-format events into tree records and hands items to the packer
+(``lroc_evb_pack``), all in ``clk_per`` with ``valid``/``ready``. Items keep their order. The fields
+are named in ``rtl/lroc_defs.vh``.
+
+A builder item is 59 bits: kind (58:57), length (56:51) and record (50:0). The kinds are listed
+below.
+
+======== =========== ==================================================================================
+Kind     Name        Record
+======== =========== ==================================================================================
+0        Hit         Bit 37 set when the event's effective window is above 1, core column in 36:32, the
+                     end-of-column hit word in 31:0. Length 0.
+1        Header      The 45-bit header left-aligned in 50:6, so the format flag is bit 6. Length 45.
+2        Trailer     The trailer left-aligned in 50:0, 35 or 51 bits as its length gives.
+3        Row end     Tree-format events only. Bit 0 is set when the walk ends a core column (an end
+                     marker, also one of another tag), bit 1 when the hit cap is reached. Both are set
+                     when the two fall in one cycle. Length 0.
+======== =========== ==================================================================================
+
+A packer item is 74 bits: kind (73:72), a continuation flag (71), length (70:64) and record (63:0).
+Hit items of region-format events pass unchanged, with the builder item's record in 50:0, and the
+packer codes them as region records (interface section 6.3). Headers and trailers pass left-aligned
+in 63:0. Kind 3 carries a tree record, left-aligned, 1 to 64 bits long. A tree record of more than 64
+bits is handed over as two items, and the first has the continuation flag set. The packer places the
+second part right behind the first, even where fewer than four bits of the block remain.
+
+``lroc_evb_tree`` has the ports below besides the two item streams (``s_item_*`` from the item FIFO,
+``m_item_*`` to the packer) and ``clk_per`` and ``rst_per``.
+
+============= ===== ====================================================================================
+Port          Dir   Function
+============= ===== ====================================================================================
+``col_empty`` in    The column walk is in an event and its current core column presents neither a hit
+                    word nor an end marker
+``hdr_open``  in    From the packer: the block that holds the last header taken has not been written
+                    into the block FIFO yet
+============= ===== ====================================================================================
+
+In a region-format event the unit forwards every item, one per cycle. In a tree-format event it
+accumulates hits per row and window offset and ends a row as interface section 6.6 states. A row end
+on ``col_empty`` is taken only while ``hdr_open`` is high, the unit holds no item at its input, and
+an accumulator is not empty. The unit accepts one hit item per cycle except in cycles in which a
+row's records leave, and it takes a row end, a header or a trailer only after every accumulator of
+the previous row has left.
 
 4 Protocol models
 =================

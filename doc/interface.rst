@@ -398,13 +398,17 @@ lost-trigger flag is set in the header of the command trigger released in that c
 
 Events are written as a stream of records packed back to back into the payload of data blocks
 (section 7). Bit 63 of a payload comes first in the stream. Every record begins with a 2-bit type.
+The hits of an event are written in one of two formats, region records (section 6.3) or tree records
+(section 6.6), and the header's format flag tells which.
 
 ============ ======================= ==========================================================
 Type         Record                  Length
 ============ ======================= ==========================================================
-11           Header                  44 bits
+11           Header                  45 bits
 10           Hit, absolute address   20 bits, plus 2 for the offset, plus 4 per fired pixel
 01           Hit, row delta          12 bits, plus 2 for the offset, plus 4 per fired pixel
+10           Tree, absolute address  14 to 110 bits, in a tree-format event only (section 6.6)
+01           Tree, row delta         14 to 102 bits, in a tree-format event only (section 6.6)
 00 01        Trailer                 35 bits, plus 16 when truncated
 00 00        Padding                 the rest of the block
 ============ ======================= ==========================================================
@@ -426,6 +430,7 @@ Bits     Field
 6        Tag
 2        Effective window minus one
 6        Flags: tag error, bunch error, lost trigger, desync, gap, injection
+1        Format: 0 for region records, 1 for tree records
 ======== ======================================================================
 
 The header flags have the following meaning.
@@ -477,10 +482,14 @@ Bits     Field
 4        Type 0001
 6        Tag
 12       Bunch count, as in the header
-10       Hit count, the number of hit records sent
+10       Hit count, the number of region hits sent
 3        Flags: truncated, matrix reset, marker error
 16       Truncated count, saturating, only when the truncated flag is set
 ======== =====================================================================
+
+In the region format each hit record is one region hit. In the tree format each region with a fired
+pixel in a tree record is one region hit, so the hit count is the same for the same hits in either
+format.
 
 The matrix-reset flag is set in every event that was in the trigger table during a matrix reset,
 unless its trailer had already been handed to the lanes. A trailer carries the flag when ``rst_bx_n``
@@ -493,11 +502,86 @@ column and goes on, so the event still completes.
 6.5 Packing
 -----------
 
-The next record always follows the previous one, across block boundaries. When the builder has sent
+The next record always follows the previous one, across block boundaries, in both formats. When the builder has sent
 a trailer and no further record is ready, the partial block waits for the next event's header for at
 most ``PACK_HOLD`` crossings and is then closed with padding. A one-crossing event at design occupancy
 has a header, a trailer and 3.7 hits of about 26 bits, about 180 bits with the sync headers, under the
 200-bit figure of the requirements.
+
+6.6 Tree records
+----------------
+
+The ``FORMAT`` bit of ``MODE`` selects the hit format. With 0, the default after reset, the hits of an
+event are region records (section 6.3). With 1 they are tree records. The builder samples ``FORMAT``
+when it starts an event, so an event never mixes formats, and a write under traffic takes effect from
+the next event that the builder starts. Headers, trailers, padding, packing and striping are the same
+in both formats.
+
+A tree record carries the hits of one core column, one region row and one window offset: the four
+regions of the row side by side, which are 2 pixel rows by 8 pixel columns, 16 pixels. Its fields are
+listed below, first field first.
+
+============= ============= =================================================================
+Absolute      Delta         Field
+============= ============= =================================================================
+2 (10)        2 (01)        Type
+5             --            Core column
+7             --            Region row
+--            4             Region row minus that of the previous record
+2             2             Window offset, only when the event's effective window is above 1
+4 to 30       4 to 30       Hit map as a binary tree
+4 each        4 each        ToT of each fired pixel, in leaf order
+============= ============= =================================================================
+
+The delta form follows the rule of the region format. It is used for every record that follows a
+record of the same core column within the event, with a region row difference of 0 to 15.
+
+The 16 pixels of a record are the leaves of the tree. The pixel with pixel-in-region index ``b`` in
+region column ``k`` is leaf ``4 k + b``. The tree halves the leaves four times: region columns 0 and 1
+against 2 and 3 (leaf bit 3), one region column against the other (leaf bit 2), pixel row 0 against
+pixel row 1 (leaf bit 1), and pixel column 0 against pixel column 1 (leaf bit 0). The lower half is
+the left one. Each of the 15 inner nodes that holds a hit writes the code of its two halves, 0 for the
+left half only, 10 for the right half only and 11 for both. The code is written in preorder, so a
+node's two bits are followed by the code of its left half and then by that of its right half, each
+only where that half holds a hit. The root always holds a hit. A single fired pixel takes 4 to 8 code
+bits, and 16 fired pixels take 30, so a tree record is 14 to 110 bits long. The ToT fields follow
+the code, one for each fired pixel, in ascending leaf order.
+
+As an example, a one-crossing event has hits in core column 3, region row 10, with pixel 0 fired in
+region column 0 (ToT 5) and pixel 1 fired in region column 1 (ToT 7). The fired leaves are 0 and 5.
+The root writes 0 (leaves 0 to 7 only), node 0-7 writes 11, node 0-3 writes 0 (pixel row 0 only),
+node 0-1 writes 0 (leaf 0 only), node 4-7 writes 0, and node 4-5 writes 10 (leaf 5 only). As the
+first record of its column the record is absolute, 30 bits in all:
+
+=========== ======= ========= ============ ====== ======
+Type        Column  Row       Code         ToT    ToT
+=========== ======= ========= ============ ====== ======
+10          00011   0001010   01100010     0101   0111
+=========== ======= ========= ============ ====== ======
+
+The same two region hits take 24 and 16 bits as region records.
+
+The records of an event follow the drain order. Core columns come in ascending order, and within a
+core column the region rows do not decrease. A row of a core column ends in the following cases: a
+hit of another region row or core column, a hit of a region that the row's record of the same offset
+already holds, the core column's end marker, the hit cap, and the end of the event's hits (the
+trailer, or the close of the event by a matrix reset). When a row ends, its records leave in
+ascending window offset order, one for each offset that holds a hit, and the hits of the same row that
+follow form new records, which have a row delta of 0.
+
+While the block that holds the event's header has not been closed, a row also ends whenever its core
+column has no further hit word or end marker waiting, so that the first block does not wait for a row
+that drains over several crossings. The records that such a row end sends begin in the block that
+holds the header or in the block after it.
+
+A row and window offset is therefore sent as one record, except after a repeated region or while the
+header's block is open. Two entries of one region carry one stamp only after a stamp upset and reload
+or after a ``LATENCY`` write. No record holds a region twice, and every record is complete, so a
+receiver decodes each record by itself.
+
+The hit cap (section 5.10) counts region hits in both formats. A row that the cap cuts leaves as a
+record of the hits taken before the cap. When a matrix reset closes an event, the hits already taken
+leave as records before the trailer and count as sent.
 
 7 Lanes
 =======
@@ -647,7 +731,7 @@ Address Name             Access Reset    Fields
 0x00    ID               RO     0x1E01   Chip identification
 0x01    LATENCY          RW     400      8:0 latency ``L`` in crossings, 0 to 500
 0x02    WINDOW           RW     0        1:0 window minus one
-0x03    MODE             RW     0        0 request mode
+0x03    MODE             RW     0        0 request mode, 1 tree format (section 6.6)
 0x04    TIMEOUT          RW     4000     15:0 timeout in crossings, 0 disables
 0x05    HIT_CAP          RW     1023     9:0 hits per event
 0x06    PACK_HOLD        RW     20       7:0 hold of a partial block, crossings
@@ -723,6 +807,8 @@ BCR with triggers in flight                              Triggers already releas
 ECR with triggers in flight                              Triggers already released keep their event count
 Injection trigger and command trigger in one crossing    Section 5.11
 Lock lost in the middle of a trigger frame               The frame is bad and none of its triggers is released
+Write to the ``MODE`` format bit under traffic           Takes effect from the next event that the builder
+                                                         starts (section 6.6)
 Register write to a setting in use                       Takes effect for events triggered after it, except
                                                          ``LATENCY`` (section 8.3), ``LANES`` (section 7.3)
                                                          and ``TIMEOUT``, which applies to every Tagged

@@ -239,6 +239,44 @@
 `define LROC_HITCAP_W         10
 `define LROC_EVHITS_W         10
 `define LROC_REC_MIN_ROOM     4
+// tree records
+`define LROC_TREE_LEAVES      16
+`define LROC_TREE_LEAF_W      4
+`define LROC_TREE_CODE_MAX    30
+`define LROC_TREE_REC_MIN     14
+`define LROC_TREE_REC_MAX     110
+// -----------------------------------------------------------------------------
+// Builder items (column walk to tree unit)
+// -----------------------------------------------------------------------------
+`define LROC_ITEM_KIND_W      2
+`define LROC_ITEM_LEN_W       6
+`define LROC_ITEM_REC_W       51
+`define LROC_ITEM_W           59
+`define LROC_ITEM_KIND        58:57
+`define LROC_ITEM_LEN         56:51
+`define LROC_ITEM_REC         50:0
+`define LROC_ITEM_HIT         2'd0
+`define LROC_ITEM_HEADER      2'd1
+`define LROC_ITEM_TRAILER     2'd2
+`define LROC_ITEM_ROWEND      2'd3
+// hit item: effective window above one, core column, hit word
+`define LROC_IHIT_WIDE        37
+`define LROC_IHIT_CCOL        36:32
+`define LROC_IHIT_WORD        31:0
+// row-end item causes
+`define LROC_ROWEND_COLUMN    0
+`define LROC_ROWEND_CAP       1
+// -----------------------------------------------------------------------------
+// Packer items (tree unit to packer)
+// -----------------------------------------------------------------------------
+`define LROC_PITEM_LEN_W      7
+`define LROC_PITEM_REC_W      64
+`define LROC_PITEM_W          74
+`define LROC_PITEM_KIND       73:72
+`define LROC_PITEM_MORE       71
+`define LROC_PITEM_LEN        70:64
+`define LROC_PITEM_REC        63:0
+`define LROC_PITEM_RECORD     2'd3
 
 // -----------------------------------------------------------------------------
 // Lanes and blocks
@@ -324,6 +362,10 @@
 `define LROC_PACK_HOLD_RESET  8'd20
 `define LROC_ORBIT_RESET      12'd3564
 `define LROC_DSY_RESET        16'd64
+
+// mode register bits
+`define LROC_MODE_REQUEST     0
+`define LROC_MODE_TREE        1
 
 // status register bits
 `define LROC_ST_LOCKED        0

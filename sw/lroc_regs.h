@@ -51,6 +51,7 @@
 #define LROC_CHIP_ID            0x1E01u
 #define LROC_LATENCY_MAX        500u
 #define LROC_MODE_REQUEST       0x0001u
+#define LROC_MODE_TREE          0x0002u
 #define LROC_INJ_CTRL_AUTO      0x0001u
 #define LROC_INJ_DELAY(coarse, fine) \
   ((((unsigned)(fine) & 0xFu) << 12) | ((unsigned)(coarse) & 0x1FFu))
