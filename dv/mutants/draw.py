@@ -4,9 +4,10 @@
 # =============================================================================
 """Draw mutant lines and write them to the mutant table.
 
-usage: draw.py [--add] [--per-class N] [--build DIR] [FILE...]
+usage: draw.py [--add] [--per-class N] [--build DIR] [--changed-since REV] [FILE...]
 Without files every unit is drawn. Without --add the table must not exist,
-and with --add the new rows are appended to it.
+and with --add the new rows are appended to it. With --changed-since only the
+lines that differ from revision REV are drawn.
 """
 import argparse
 import os
@@ -337,11 +338,23 @@ def lint(root, unit, lines, log):
     return result.returncode == 0
 
 
+def changed_lines(revision, unit):
+    """Line numbers of unit that differ from its text at revision."""
+    diff = subprocess.run(["git", "diff", "-U0", revision, "--", unit],
+                          capture_output=True, text=True, check=True).stdout
+    lines = set()
+    for match in re.finditer(r"^@@ -\S+ \+(\d+)(?:,(\d+))? @@", diff, re.M):
+        start, count = int(match.group(1)), int(match.group(2) or 1)
+        lines.update(range(start, start + count))
+    return lines
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
     parser.add_argument("--per-class", type=int, default=15)
     parser.add_argument("--build", default="build/mutants")
     parser.add_argument("--add", action="store_true")
+    parser.add_argument("--changed-since", metavar="REV")
     parser.add_argument("units", nargs="*", metavar="FILE")
     args = parser.parse_args()
     os.chdir(ROOT)
@@ -367,6 +380,8 @@ def main():
         units = ["rtl/" + f for f in units if f != "lroc_top.v"]
         units += sorted("rtl/lib/" + f for f in os.listdir("rtl/lib") if f.endswith(".v"))
     taken = {(row[1], "".join(row[5].split())) for row in rows}
+    changed = {unit: changed_lines(args.changed_since, unit) for unit in units} \
+        if args.changed_since else None
 
     sources, candidates = {}, {True: [], False: []}
     for unit in units:
@@ -375,6 +390,8 @@ def main():
             sources[unit].pop()
         for index, control, *parsed in parse(sources[unit]):
             key = "".join(sources[unit][index].split())
+            if changed is not None and index + 1 not in changed[unit]:
+                continue
             if (unit, key) not in taken:
                 candidates[control].append((unit, index, parsed))
     print("draw: %d control and %d data lines in %d units" %
