@@ -17,6 +17,7 @@ module lroc_cfg #(
     output wire [       `LROC_STAMP_W-1:0] cfg_latency_eff,
     output wire [      `LROC_WINDOW_W-1:0] cfg_window,
     output wire                            cfg_request_mode,
+    output wire                            cfg_tree_format,
     output wire [     `LROC_TIMEOUT_W-1:0] cfg_timeout,
     output wire [      `LROC_HITCAP_W-1:0] cfg_hit_cap,
     output wire [   `LROC_PACK_HOLD_W-1:0] cfg_pack_hold,
@@ -84,7 +85,7 @@ module lroc_cfg #(
   // ---------------------------------------------------------------------------
   wire [       `LROC_STAMP_W-1:0] latency_q;
   wire [      `LROC_WINDOW_W-1:0] window_q;
-  wire                            mode_q;
+  wire [        `LROC_MODE_W-1:0] mode_q;
   wire [     `LROC_TIMEOUT_W-1:0] timeout_q;
   wire [      `LROC_HITCAP_W-1:0] hit_cap_q;
   wire [   `LROC_PACK_HOLD_W-1:0] pack_hold_q;
@@ -127,13 +128,13 @@ module lroc_cfg #(
   );
 
   lroc_tmr #(
-      .WIDTH      (1),
-      .RESET_VALUE(1'b0)
+      .WIDTH      (`LROC_MODE_W),
+      .RESET_VALUE(2'd0)
   ) u_mode (
       .clk      (clk_per),
       .rst      (rst_per),
       .wr_en    (wr_hit(local_wr, s_reg_addr, `LROC_REG_MODE)),
-      .wr_data  (s_reg_wdata[0]),
+      .wr_data  (s_reg_wdata[`LROC_MODE_W-1:0]),
       .q        (mode_q),
       .corrected(corrected[2])
   );
@@ -331,7 +332,8 @@ module lroc_cfg #(
 
   assign cfg_latency      = latency_q;
   assign cfg_window       = window_q;
-  assign cfg_request_mode = mode_q;
+  assign cfg_request_mode = mode_q[`LROC_MODE_REQUEST];
+  assign cfg_tree_format  = mode_q[`LROC_MODE_TREE];
   assign cfg_timeout      = timeout_q;
   assign cfg_hit_cap      = hit_cap_q;
   assign cfg_pack_hold    = pack_hold_q;
@@ -390,7 +392,7 @@ module lroc_cfg #(
       `LROC_REG_ID:           local_rdata = `LROC_CHIP_ID;
       `LROC_REG_LATENCY:      local_rdata = {{(DATA_W - `LROC_STAMP_W) {1'b0}}, latency_q};
       `LROC_REG_WINDOW:       local_rdata = {{(DATA_W - 2) {1'b0}}, window_q};
-      `LROC_REG_MODE:         local_rdata = {{(DATA_W - 1) {1'b0}}, mode_q};
+      `LROC_REG_MODE:         local_rdata = {{(DATA_W - `LROC_MODE_W) {1'b0}}, mode_q};
       `LROC_REG_TIMEOUT:      local_rdata = timeout_q;
       `LROC_REG_HIT_CAP:      local_rdata = {{(DATA_W - `LROC_HITCAP_W) {1'b0}}, hit_cap_q};
       `LROC_REG_PACK_HOLD:    local_rdata = {{(DATA_W - 8) {1'b0}}, pack_hold_q};

@@ -364,6 +364,7 @@
 `define LROC_DSY_RESET        16'd64
 
 // mode register bits
+`define LROC_MODE_W           2
 `define LROC_MODE_REQUEST     0
 `define LROC_MODE_TREE        1
 
