@@ -3,29 +3,26 @@
 // =============================================================================
 `include "lroc_defs.vh"
 
-module lroc_evb_pack #(
-    parameter ITEM_W = 59
-) (
+module lroc_evb_pack (
     input  wire                         clk_per,
     input  wire                         rst_per,
     input  wire [    `LROC_PHASE_W-1:0] bx_phase,
     input  wire [`LROC_PACK_HOLD_W-1:0] cfg_pack_hold,
     input  wire                         s_item_valid,
-    input  wire [           ITEM_W-1:0] s_item_data,
+    input  wire [    `LROC_PITEM_W-1:0] s_item_data,
     output wire                         s_item_ready,
     output wire                         m_block_valid,
     output wire [    `LROC_BLOCK_W-1:0] m_block_data,
     input  wire                         m_block_ready,
     input  wire                         trailer_mreset,
-    output wire                         ev_done
+    output wire                         ev_done,
+    output wire                         hdr_open
 );
 
   // item word
-  localparam [1:0] ITEM_HIT = 2'd0;
-  localparam [1:0] ITEM_TRAILER = 2'd2;
-  localparam REC_W = 51;
-  localparam LEN_W = 6;
-  localparam MRESET_BIT = `LROC_TRUNC_CNT_W + `LROC_TFLAG_MRESET;
+  localparam REC_W = `LROC_PITEM_REC_W;
+  localparam LEN_W = `LROC_PITEM_LEN_W;
+  localparam MRESET_BIT = REC_W - `LROC_TRAILER_BITS + `LROC_TFLAG_MRESET;
   localparam POS_W = 6;
   localparam HOLD_W = `LROC_PACK_HOLD_W;
   localparam [HOLD_W-1:0] HOLD_MAX = {HOLD_W{1'b1}};
@@ -42,32 +39,34 @@ module lroc_evb_pack #(
   localparam BLOCK_FIFO_DEPTH = 4;
   localparam BLOCK_FIFO_AW = 2;
 
-  integer                        p;
+  integer                         p;
 
   // ---------------------------------------------------------------------------
   // Item fields
   // ---------------------------------------------------------------------------
-  wire    [                 1:0] item_kind;
-  wire    [           LEN_W-1:0] item_len;
-  wire    [           REC_W-1:0] item_rec;
+  wire    [`LROC_ITEM_KIND_W-1:0] item_kind;
+  wire                            item_more;
+  wire    [            LEN_W-1:0] item_len;
+  wire    [            REC_W-1:0] item_rec;
   // hit word bit 0 is spare
   /* verilator lint_off UNUSEDSIGNAL */
-  wire    [`LROC_HIT_WORD_W-1:0] hit_word;
+  wire    [ `LROC_HIT_WORD_W-1:0] hit_word;
   /* verilator lint_on UNUSEDSIGNAL */
-  wire    [    `LROC_CCOL_W-1:0] hit_col;
-  wire                           hit_wide;
-  wire    [    `LROC_RROW_W-1:0] hit_row;
-  wire    [    `LROC_RCOL_W-1:0] hit_rcol;
-  wire    [     `LROC_MAP_W-1:0] hit_map;
-  wire    [  `LROC_OFFSET_W-1:0] hit_offset;
-  wire    [          TOTS_W-1:0] hit_tots;
+  wire    [     `LROC_CCOL_W-1:0] hit_col;
+  wire                            hit_wide;
+  wire    [     `LROC_RROW_W-1:0] hit_row;
+  wire    [     `LROC_RCOL_W-1:0] hit_rcol;
+  wire    [      `LROC_MAP_W-1:0] hit_map;
+  wire    [   `LROC_OFFSET_W-1:0] hit_offset;
+  wire    [           TOTS_W-1:0] hit_tots;
 
-  assign item_kind = s_item_data[ITEM_W-1-:2];
-  assign item_len = s_item_data[REC_W+:LEN_W];
-  assign item_rec = s_item_data[REC_W-1:0];
-  assign hit_word = s_item_data[`LROC_HIT_WORD_W-1:0];
-  assign hit_col = s_item_data[`LROC_HIT_WORD_W+:`LROC_CCOL_W];
-  assign hit_wide = s_item_data[`LROC_HIT_WORD_W+`LROC_CCOL_W];
+  assign item_kind = s_item_data[`LROC_PITEM_KIND];
+  assign item_more = s_item_data[`LROC_PITEM_MORE];
+  assign item_len = s_item_data[`LROC_PITEM_LEN];
+  assign item_rec = s_item_data[`LROC_PITEM_REC];
+  assign hit_word = item_rec[`LROC_IHIT_WORD];
+  assign hit_col = item_rec[`LROC_IHIT_CCOL];
+  assign hit_wide = item_rec[`LROC_IHIT_WIDE];
   assign hit_row = hit_word[`LROC_HW_RROW];
   assign hit_rcol = hit_word[`LROC_HW_RCOL];
   assign hit_map = hit_word[`LROC_HW_MAP];
@@ -116,10 +115,10 @@ module lroc_evb_pack #(
 
     if (hit_wide) begin
       hit_tail = {hit_offset, tots_packed};
-      tail_len = {fired, 2'b00} + `LROC_OFFSET_W;
+      tail_len = {{(LEN_W - 5) {1'b0}}, fired, 2'b00} + `LROC_OFFSET_W;
     end else begin
       hit_tail = {tots_packed, {`LROC_OFFSET_W{1'b0}}};
-      tail_len = {1'b0, fired, 2'b00};
+      tail_len = {{(LEN_W - 5) {1'b0}}, fired, 2'b00};
     end
 
     if (use_delta) begin
@@ -157,6 +156,10 @@ module lroc_evb_pack #(
   reg  [LEN_W-1:0] rec_len_next;
   reg              rec_trailer_reg;
   reg              rec_trailer_next;
+  reg              rec_header_reg;
+  reg              rec_header_next;
+  reg              rec_more_reg;
+  reg              rec_more_next;
 
   wire             rec_load;
   wire             pack_accept;
@@ -171,14 +174,18 @@ module lroc_evb_pack #(
     rec_data_next    = rec_data_reg;
     rec_len_next     = rec_len_reg;
     rec_trailer_next = rec_trailer_reg;
+    rec_header_next  = rec_header_reg;
+    rec_more_next    = rec_more_reg;
     prev_valid_next  = prev_valid_reg;
     prev_col_next    = prev_col_reg;
     prev_row_next    = prev_row_reg;
 
     if (rec_load) begin
       rec_valid_next   = 1'b1;
-      rec_trailer_next = (item_kind == ITEM_TRAILER);
-      if (item_kind == ITEM_HIT) begin
+      rec_trailer_next = (item_kind == `LROC_ITEM_TRAILER);
+      rec_header_next  = (item_kind == `LROC_ITEM_HEADER);
+      rec_more_next    = item_more;
+      if (item_kind == `LROC_ITEM_HIT) begin
         rec_data_next   = hit_rec;
         rec_len_next    = hit_len;
         prev_valid_next = 1'b1;
@@ -206,6 +213,10 @@ module lroc_evb_pack #(
   reg  [         HOLD_W-1:0] hold_cnt_reg;
   reg  [         HOLD_W-1:0] hold_cnt_next;
   reg                        ev_done_reg;
+  reg                        hdr_open_reg;
+  reg                        hdr_open_next;
+  reg                        hdr_placed_reg;
+  reg                        hdr_placed_next;
 
   wire [          REC_W-1:0] rec_word;
   wire [2*`LROC_BLOCK_W-1:0] placed;
@@ -223,7 +234,7 @@ module lroc_evb_pack #(
 
   assign placed = {rec_word, {(2 * `LROC_BLOCK_W - REC_W) {1'b0}}} >> pos_reg;
   assign merged = part_reg | placed[2*`LROC_BLOCK_W-1:`LROC_BLOCK_W];
-  assign rec_end = {1'b0, pos_reg} + {1'b0, rec_len_reg};
+  assign rec_end = {1'b0, pos_reg} + rec_len_reg;
   assign pad_now = hold_reg & (hold_cnt_reg >= cfg_pack_hold) & ~rec_valid_reg & block_ready;
 
   always @* begin
@@ -239,8 +250,9 @@ module lroc_evb_pack #(
         block_valid = 1'b1;
         part_next   = placed[`LROC_BLOCK_W-1:0];
         pos_next    = rec_end[POS_W-1:0];
-      end else if (rec_end > LAST_START) begin
-        // fewer than four bits left, so the block closes on zero bits
+      end else if ((rec_end > LAST_START) && !rec_more_reg) begin
+        // Fewer than four bits are left, so the block closes on zero bits. A
+        // continuation part is placed behind its first part all the same.
         block_valid = 1'b1;
         part_next   = {`LROC_BLOCK_W{1'b0}};
         pos_next    = {POS_W{1'b0}};
@@ -264,6 +276,21 @@ module lroc_evb_pack #(
     end else if (hold_reg && (bx_phase == `LROC_PHASE_LAST) && (hold_cnt_reg != HOLD_MAX)) begin
       hold_cnt_next = hold_cnt_reg + 1'b1;
     end
+
+    // The header is open until the block that holds its last bit is written.
+    // A header that runs into the next block stays open for that block.
+    hdr_open_next   = hdr_open_reg;
+    hdr_placed_next = hdr_placed_reg;
+    if (pack_accept && rec_header_reg) begin
+      hdr_placed_next = ~block_valid | (rec_end > BLOCK_BITS);
+      hdr_open_next   = hdr_placed_next;
+    end else if (hdr_placed_reg && block_valid) begin
+      hdr_placed_next = 1'b0;
+      hdr_open_next   = 1'b0;
+    end
+    if (rec_load && (item_kind == `LROC_ITEM_HEADER)) begin
+      hdr_open_next = 1'b1;
+    end
   end
 
   always @(posedge clk_per) begin
@@ -272,6 +299,8 @@ module lroc_evb_pack #(
       rec_data_reg    <= {REC_W{1'b0}};
       rec_len_reg     <= {LEN_W{1'b0}};
       rec_trailer_reg <= 1'b0;
+      rec_header_reg  <= 1'b0;
+      rec_more_reg    <= 1'b0;
       prev_valid_reg  <= 1'b0;
       prev_col_reg    <= {`LROC_CCOL_W{1'b0}};
       prev_row_reg    <= {`LROC_RROW_W{1'b0}};
@@ -280,11 +309,15 @@ module lroc_evb_pack #(
       hold_reg        <= 1'b0;
       hold_cnt_reg    <= {HOLD_W{1'b0}};
       ev_done_reg     <= 1'b0;
+      hdr_open_reg    <= 1'b0;
+      hdr_placed_reg  <= 1'b0;
     end else begin
       rec_valid_reg   <= rec_valid_next;
       rec_data_reg    <= rec_data_next;
       rec_len_reg     <= rec_len_next;
       rec_trailer_reg <= rec_trailer_next;
+      rec_header_reg  <= rec_header_next;
+      rec_more_reg    <= rec_more_next;
       prev_valid_reg  <= prev_valid_next;
       prev_col_reg    <= prev_col_next;
       prev_row_reg    <= prev_row_next;
@@ -293,10 +326,13 @@ module lroc_evb_pack #(
       hold_reg        <= hold_next;
       hold_cnt_reg    <= hold_cnt_next;
       ev_done_reg     <= pack_accept & rec_trailer_reg;
+      hdr_open_reg    <= hdr_open_next;
+      hdr_placed_reg  <= hdr_placed_next;
     end
   end
 
-  assign ev_done = ev_done_reg;
+  assign ev_done  = ev_done_reg;
+  assign hdr_open = hdr_open_reg;
 
   // ---------------------------------------------------------------------------
   // Block queue

@@ -9,12 +9,14 @@ module lroc_evb_pack_eqtop (
     input  wire [    `LROC_PHASE_W-1:0] bx_phase,
     input  wire [`LROC_PACK_HOLD_W-1:0] cfg_pack_hold,
     input  wire                         s_item_valid,
-    input  wire [                 58:0] s_item_data,
+    input  wire [    `LROC_PITEM_W-1:0] s_item_data,
     output wire                         s_item_ready,
     output wire                         m_block_valid,
     output wire [    `LROC_BLOCK_W-1:0] m_block_shown,
     input  wire                         m_block_ready,
-    output wire                         ev_done
+    input  wire                         trailer_mreset,
+    output wire                         ev_done,
+    output wire                         hdr_open
 );
 
   // The reset is asserted in the first cycle. The queue RAM is not reset, so
@@ -25,17 +27,19 @@ module lroc_evb_pack_eqtop (
   always @(posedge clk_per) started_reg <= 1'b1;
 
   lroc_evb_pack u_pack (
-      .clk_per      (clk_per),
-      .rst_per      (rst_in | ~started_reg),
-      .bx_phase     (bx_phase),
-      .cfg_pack_hold(cfg_pack_hold),
-      .s_item_valid (s_item_valid),
-      .s_item_data  (s_item_data),
-      .s_item_ready (s_item_ready),
-      .m_block_valid(m_block_valid),
-      .m_block_data (m_block_data),
-      .m_block_ready(m_block_ready),
-      .ev_done      (ev_done)
+      .clk_per       (clk_per),
+      .rst_per       (rst_in | ~started_reg),
+      .bx_phase      (bx_phase),
+      .cfg_pack_hold (cfg_pack_hold),
+      .s_item_valid  (s_item_valid),
+      .s_item_data   (s_item_data),
+      .s_item_ready  (s_item_ready),
+      .m_block_valid (m_block_valid),
+      .m_block_data  (m_block_data),
+      .m_block_ready (m_block_ready),
+      .trailer_mreset(trailer_mreset),
+      .ev_done       (ev_done),
+      .hdr_open      (hdr_open)
   );
 
   assign m_block_shown = m_block_valid ? m_block_data : {`LROC_BLOCK_W{1'b0}};

@@ -30,7 +30,9 @@ gold-match s_item_ready
 gold-match m_block_valid
 gold-match m_block_shown
 gold-match m_block_ready
+gold-match trailer_mreset
 gold-match ev_done
+gold-match hdr_open
 gold-nomatch u_pack.prev_valid_reg
 gold-nomatch u_pack.prev_col_reg
 gold-match u_pack.*_reg
