@@ -230,7 +230,7 @@
 `define LROC_REC_ESCAPE       2'b00
 `define LROC_ESC_PAD          2'b00
 `define LROC_ESC_TRAILER      2'b01
-`define LROC_HEADER_BITS      44
+`define LROC_HEADER_BITS      45
 `define LROC_TRAILER_BITS     35
 `define LROC_TRUNC_CNT_W      16
 `define LROC_HEADER_EVCNT_W   16

@@ -11,6 +11,7 @@ module lroc_evb #(
     input  wire [         `LROC_PHASE_W-1:0] bx_phase,
     input  wire [        `LROC_HITCAP_W-1:0] cfg_hit_cap,
     input  wire [     `LROC_PACK_HOLD_W-1:0] cfg_pack_hold,
+    input  wire                              cfg_tree_format,
     input  wire                              s_ev_valid,
     input  wire [           `LROC_EVD_W-1:0] s_ev_desc,
     output wire                              s_ev_ready,
@@ -41,15 +42,12 @@ module lroc_evb #(
   localparam [1:0] ST_TRAILER = 2'd2;
   localparam [1:0] ST_DONE = 2'd3;
 
-  // item word to the packer: kind, record length, record or hit fields
-  localparam LEN_W = 6;
-  localparam REC_W = 51;
-  localparam ITEM_W = 2 + LEN_W + REC_W;
+  // builder items
+  localparam LEN_W = `LROC_ITEM_LEN_W;
+  localparam REC_W = `LROC_ITEM_REC_W;
+  localparam ITEM_W = `LROC_ITEM_W;
   localparam ITEM_FIFO_DEPTH = 4;
   localparam ITEM_FIFO_AW = 2;
-  localparam [1:0] ITEM_HIT = 2'd0;
-  localparam [1:0] ITEM_HEADER = 2'd1;
-  localparam [1:0] ITEM_TRAILER = 2'd2;
 
   localparam [LEN_W-1:0] TRAILER_LEN = `LROC_TRAILER_BITS;
   localparam [LEN_W-1:0] TRAILER_TRUNC_LEN = `LROC_TRAILER_BITS + `LROC_TRUNC_CNT_W;
@@ -86,6 +84,10 @@ module lroc_evb #(
   reg     [     `LROC_BCNT_W-1:0] bcnt_next;
   reg                             wide_reg;
   reg                             wide_next;
+  reg                             tree_reg;
+  reg                             tree_next;
+  reg                             cap_ended_reg;
+  reg                             cap_ended_next;
   reg     [            N_COL-1:0] skip_reg;
   reg     [            N_COL-1:0] skip_next;
   reg                             cap_drop_reg;
@@ -167,9 +169,9 @@ module lroc_evb #(
   reg                   item_valid;
   reg  [    ITEM_W-1:0] item_data;
   wire                  item_ready;
-  wire                  pack_valid;
-  wire [    ITEM_W-1:0] pack_data;
-  wire                  pack_ready;
+  wire                  tree_valid;
+  wire [    ITEM_W-1:0] tree_data;
+  wire                  tree_ready;
   // the builder uses the ready flag only
   /* verilator lint_off UNUSEDSIGNAL */
   wire [ITEM_FIFO_AW:0] item_level;
@@ -185,9 +187,9 @@ module lroc_evb #(
       .s_valid(item_valid),
       .s_data (item_data),
       .s_ready(item_ready),
-      .m_valid(pack_valid),
-      .m_data (pack_data),
-      .m_ready(pack_ready),
+      .m_valid(tree_valid),
+      .m_data (tree_data),
+      .m_ready(tree_ready),
       .level  (item_level)
   );
 
@@ -211,6 +213,7 @@ module lroc_evb #(
     s_ev_desc[`LROC_EVD_TAG],
     s_ev_desc[`LROC_EVD_WINDOW],
     s_ev_desc[`LROC_EVD_HFLAGS],
+    cfg_tree_format,
     {(REC_W - `LROC_HEADER_BITS) {1'b0}}
   };
 
@@ -238,6 +241,11 @@ module lroc_evb #(
   reg              capped_now;
   reg              tag_bad;
   reg              col_end;
+  reg              end_room;
+  reg              cap_end_due;
+  reg              row_end_col;
+  reg              row_end_cap;
+  reg  [REC_W-1:0] row_end_rec;
   reg              advance;
   wire             ev_done;
 
@@ -254,6 +262,8 @@ module lroc_evb #(
     tag_next        = tag_reg;
     bcnt_next       = bcnt_reg;
     wide_next       = wide_reg;
+    tree_next       = tree_reg;
+    cap_ended_next  = cap_ended_reg;
     cap_drop_next   = 1'b0;
     marker_err_next = 1'b0;
     trunc_next      = 1'b0;
@@ -268,6 +278,14 @@ module lroc_evb #(
     tag_bad         = mk_valid_cur & (mk_tag_cur != tag_reg);
     col_end         = mk_valid_cur & ~tag_bad & (count_reg >= mk_hits_cur);
 
+    // A tree-format event ends its rows with row-end items, so a column end
+    // and the cap wait for room in the item queue.
+    end_room        = ~tree_reg | item_ready;
+    cap_end_due     = tree_reg & capped_now & ~cap_ended_reg;
+    row_end_col     = 1'b0;
+    row_end_cap     = 1'b0;
+    row_end_rec     = {REC_W{1'b0}};
+
     case (state_reg)
       ST_IDLE: begin
         accept = s_ev_valid & item_ready & ~rst_per;
@@ -275,6 +293,8 @@ module lroc_evb #(
           tag_next       = s_ev_desc[`LROC_EVD_TAG];
           bcnt_next      = s_ev_desc[`LROC_EVD_BCNT];
           wide_next      = (s_ev_desc[`LROC_EVD_WINDOW] != {`LROC_OFFSET_W{1'b0}});
+          tree_next      = cfg_tree_format;
+          cap_ended_next = 1'b0;
           cap_next       = cfg_hit_cap;
           cur_next       = {COL_W{1'b0}};
           count_next     = {`LROC_HITCNT_W{1'b0}};
@@ -284,7 +304,7 @@ module lroc_evb #(
           merr_next      = 1'b0;
           mreset_next    = s_ev_mreset;
           item_valid     = 1'b1;
-          item_data      = {ITEM_HEADER, HEADER_LEN, header_rec};
+          item_data      = {`LROC_ITEM_HEADER, HEADER_LEN, header_rec};
           state_next     = ST_COLS;
         end
       end
@@ -301,6 +321,8 @@ module lroc_evb #(
         if (s_ev_close) begin
           mreset_next = 1'b1;
           state_next  = ST_TRAILER;
+        end else if (cap_end_due && !item_ready) begin
+          // the walk waits until the cap's row end fits
         end else if (skip_reg[cur_reg]) begin
           mk_pop     = scan_pop & s_mk_valid;
           count_next = {`LROC_HITCNT_W{1'b0}};
@@ -312,15 +334,19 @@ module lroc_evb #(
         end else if (tag_bad) begin
           // A foreign marker is consumed so that a stale one cannot block the
           // column for every later event.
-          mk_pop[cur_reg] = 1'b1;
-          merr_next       = 1'b1;
-          marker_err_next = 1'b1;
-          advance         = 1'b1;
+          if (end_room) begin
+            mk_pop[cur_reg] = 1'b1;
+            merr_next       = 1'b1;
+            marker_err_next = 1'b1;
+            advance         = 1'b1;
+          end
         end else if (col_end) begin
-          mk_pop[cur_reg] = 1'b1;
-          trunc_cnt_next  = trunc_sum[`LROC_TRUNC_CNT_W] ? TRUNC_MAX :
-                                                           trunc_sum[`LROC_TRUNC_CNT_W-1:0];
-          advance = 1'b1;
+          if (end_room) begin
+            mk_pop[cur_reg] = 1'b1;
+            trunc_cnt_next  = trunc_sum[`LROC_TRUNC_CNT_W] ? TRUNC_MAX :
+                                                             trunc_sum[`LROC_TRUNC_CNT_W-1:0];
+            advance = 1'b1;
+          end
         end else if (hit_valid_cur && capped_now) begin
           hit_pop[cur_reg] = 1'b1;
           count_next       = count_reg + 1'b1;
@@ -333,7 +359,7 @@ module lroc_evb #(
           sent_next = sent_reg + 1'b1;
           item_valid = 1'b1;
           item_data = {
-            ITEM_HIT,
+            `LROC_ITEM_HIT,
             {LEN_W{1'b0}},
             {(REC_W - 1 - `LROC_CCOL_W - `LROC_HIT_WORD_W) {1'b0}},
             wide_reg,
@@ -350,13 +376,26 @@ module lroc_evb #(
             cur_next = cur_reg + 1'b1;
           end
         end
+
+        // row ends, one item when both fall in one cycle
+        row_end_col = tree_reg & advance;
+        row_end_cap = cap_end_due & item_ready & ~s_ev_close;
+        row_end_rec[`LROC_ROWEND_COLUMN] = row_end_col;
+        row_end_rec[`LROC_ROWEND_CAP] = row_end_cap;
+        if (row_end_col || row_end_cap) begin
+          item_valid     = 1'b1;
+          item_data      = {`LROC_ITEM_ROWEND, {LEN_W{1'b0}}, row_end_rec};
+          cap_ended_next = cap_ended_reg | row_end_cap;
+        end
       end
 
       ST_TRAILER: begin
         mreset_next = mreset_flag;
         if (item_ready) begin
           item_valid = 1'b1;
-          item_data  = {ITEM_TRAILER, trunc_flag ? TRAILER_TRUNC_LEN : TRAILER_LEN, trailer_rec};
+          item_data = {
+            `LROC_ITEM_TRAILER, trunc_flag ? TRAILER_TRUNC_LEN : TRAILER_LEN, trailer_rec
+          };
           trunc_next = trunc_flag;
           state_next = ST_DONE;
         end
@@ -408,6 +447,8 @@ module lroc_evb #(
       tag_reg        <= {`LROC_TAG_W{1'b0}};
       bcnt_reg       <= {`LROC_BCNT_W{1'b0}};
       wide_reg       <= 1'b0;
+      tree_reg       <= 1'b0;
+      cap_ended_reg  <= 1'b0;
       skip_reg       <= {N_COL{1'b0}};
       cap_drop_reg   <= 1'b0;
       marker_err_reg <= 1'b0;
@@ -425,6 +466,8 @@ module lroc_evb #(
       tag_reg        <= tag_next;
       bcnt_reg       <= bcnt_next;
       wide_reg       <= wide_next;
+      tree_reg       <= tree_next;
+      cap_ended_reg  <= cap_ended_next;
       skip_reg       <= skip_next;
       cap_drop_reg   <= cap_drop_next;
       marker_err_reg <= marker_err_next;
@@ -440,12 +483,36 @@ module lroc_evb #(
   assign trunc       = trunc_reg;
   assign m_ev_done   = ev_done;
 
+  // The tree unit ends an open row while the walk waits on an empty column.
+  wire col_empty;
+
+  assign col_empty = (state_reg == ST_COLS) & ~hit_valid_cur & ~mk_valid_cur;
+
+  // ---------------------------------------------------------------------------
+  // Tree records
+  // ---------------------------------------------------------------------------
+  wire                     pack_valid;
+  wire [`LROC_PITEM_W-1:0] pack_data;
+  wire                     pack_ready;
+  wire                     hdr_open;
+
+  lroc_evb_tree u_tree (
+      .clk_per     (clk_per),
+      .rst_per     (rst_per),
+      .s_item_valid(tree_valid),
+      .s_item_data (tree_data),
+      .s_item_ready(tree_ready),
+      .col_empty   (col_empty),
+      .hdr_open    (hdr_open),
+      .m_item_valid(pack_valid),
+      .m_item_data (pack_data),
+      .m_item_ready(pack_ready)
+  );
+
   // ---------------------------------------------------------------------------
   // Packer
   // ---------------------------------------------------------------------------
-  lroc_evb_pack #(
-      .ITEM_W(ITEM_W)
-  ) u_pack (
+  lroc_evb_pack u_pack (
       .clk_per       (clk_per),
       .rst_per       (rst_per),
       .bx_phase      (bx_phase),
@@ -457,7 +524,8 @@ module lroc_evb #(
       .m_block_data  (m_block_data),
       .m_block_ready (m_block_ready),
       .trailer_mreset(mreset_flag),
-      .ev_done       (ev_done)
+      .ev_done       (ev_done),
+      .hdr_open      (hdr_open)
   );
 
 endmodule

@@ -97,6 +97,7 @@ module lroc_top #(
   wire [       `LROC_STAMP_W-1:0] cfg_latency_eff;
   wire [      `LROC_WINDOW_W-1:0] cfg_window;
   wire                            cfg_request_mode;
+  wire                            cfg_tree_format;
   wire [     `LROC_TIMEOUT_W-1:0] cfg_timeout;
   wire [      `LROC_HITCAP_W-1:0] cfg_hit_cap;
   wire [   `LROC_PACK_HOLD_W-1:0] cfg_pack_hold;
@@ -144,6 +145,7 @@ module lroc_top #(
       .cfg_latency_eff   (cfg_latency_eff),
       .cfg_window        (cfg_window),
       .cfg_request_mode  (cfg_request_mode),
+      .cfg_tree_format   (cfg_tree_format),
       .cfg_timeout       (cfg_timeout),
       .cfg_hit_cap       (cfg_hit_cap),
       .cfg_pack_hold     (cfg_pack_hold),
@@ -400,29 +402,30 @@ module lroc_top #(
   lroc_evb #(
       .N_COL(N_COL)
   ) u_evb (
-      .clk_per      (clk_per),
-      .rst_per      (rst_per),
-      .bx_phase     (bx_phase),
-      .cfg_hit_cap  (cfg_hit_cap),
-      .cfg_pack_hold(cfg_pack_hold),
-      .s_ev_valid   (ev_valid),
-      .s_ev_desc    (ev_desc),
-      .s_ev_ready   (ev_ready),
-      .m_ev_done    (ev_done),
-      .m_cap_drop   (ev_cap_drop),
-      .s_ev_close   (ev_close),
-      .s_ev_mreset  (ev_mreset),
-      .s_hit_valid  (eoc_hit_valid),
-      .s_hit_data   (eoc_hit_data),
-      .s_hit_ready  (eoc_hit_ready),
-      .s_mk_valid   (eoc_mk_valid),
-      .s_mk_data    (eoc_mk_data),
-      .s_mk_ready   (eoc_mk_ready),
-      .m_block_valid(block_valid),
-      .m_block_data (block_data),
-      .m_block_ready(block_ready),
-      .marker_err   (evb_marker_err),
-      .trunc        (evb_trunc)
+      .clk_per        (clk_per),
+      .rst_per        (rst_per),
+      .bx_phase       (bx_phase),
+      .cfg_hit_cap    (cfg_hit_cap),
+      .cfg_pack_hold  (cfg_pack_hold),
+      .cfg_tree_format(cfg_tree_format),
+      .s_ev_valid     (ev_valid),
+      .s_ev_desc      (ev_desc),
+      .s_ev_ready     (ev_ready),
+      .m_ev_done      (ev_done),
+      .m_cap_drop     (ev_cap_drop),
+      .s_ev_close     (ev_close),
+      .s_ev_mreset    (ev_mreset),
+      .s_hit_valid    (eoc_hit_valid),
+      .s_hit_data     (eoc_hit_data),
+      .s_hit_ready    (eoc_hit_ready),
+      .s_mk_valid     (eoc_mk_valid),
+      .s_mk_data      (eoc_mk_data),
+      .s_mk_ready     (eoc_mk_ready),
+      .m_block_valid  (block_valid),
+      .m_block_data   (block_data),
+      .m_block_ready  (block_ready),
+      .marker_err     (evb_marker_err),
+      .trunc          (evb_trunc)
   );
 
   // ---------------------------------------------------------------------------
