@@ -22,18 +22,27 @@ module lroc_evb_chk #(
     input wire [         `LROC_BLOCK_W-1:0] m_block_data,
     input wire                              m_block_ready,
     input wire                              item_valid,
+    input wire [          `LROC_ITEM_W-1:0] item_data,
     input wire                              item_ready,
+    input wire                              tree_event,
     input wire                              block_valid,
     input wire                              block_ready,
+    input wire                              pack_load,
+    input wire [     `LROC_ITEM_KIND_W-1:0] pack_kind,
+    input wire                              pack_item_more,
     input wire                              pack_accept,
     input wire [                       5:0] pack_pos,
-    input wire [                      50:0] pack_rec,
+    input wire [     `LROC_PITEM_REC_W-1:0] pack_rec,
+    input wire [     `LROC_PITEM_LEN_W-1:0] pack_len,
+    input wire                              pack_more,
+    input wire                              pack_is_header,
     input wire                              pack_trailer,
+    input wire                              hdr_open,
     input wire                              trunc,
     input wire                              pad_now
 );
 
-  localparam REC_W = 51;
+  localparam REC_W = `LROC_PITEM_REC_W;
   localparam integer LAST_START_N = `LROC_BLOCK_W - `LROC_REC_MIN_ROOM;
   localparam [5:0] LAST_START = LAST_START_N[5:0];
   localparam HEADER_TAG_MSB = REC_W - 1 - 2 - `LROC_HEADER_EVCNT_W - `LROC_BCNT_W;
@@ -41,13 +50,19 @@ module lroc_evb_chk #(
 
   wire                   ev_accept;
   wire                   pack_header;
+  wire                   header_take;
+  wire                   row_end_push;
+  wire [            7:0] pack_end;
   wire [`LROC_TAG_W-1:0] header_tag;
   wire [`LROC_TAG_W-1:0] trailer_tag;
 
-  assign ev_accept   = s_ev_valid & s_ev_ready;
-  assign pack_header = pack_accept & (pack_rec[REC_W-1-:2] == `LROC_REC_HEADER);
-  assign header_tag  = pack_rec[HEADER_TAG_MSB-:`LROC_TAG_W];
-  assign trailer_tag = pack_rec[TRAILER_TAG_MSB-:`LROC_TAG_W];
+  assign ev_accept    = s_ev_valid & s_ev_ready;
+  assign pack_header  = pack_accept & pack_is_header;
+  assign header_take  = pack_load & (pack_kind == `LROC_ITEM_HEADER);
+  assign row_end_push = item_valid & (item_data[`LROC_ITEM_KIND] == `LROC_ITEM_ROWEND);
+  assign pack_end     = {2'b00, pack_pos} + {1'b0, pack_len};
+  assign header_tag   = pack_rec[HEADER_TAG_MSB-:`LROC_TAG_W];
+  assign trailer_tag  = pack_rec[TRAILER_TAG_MSB-:`LROC_TAG_W];
 
   // ---------------------------------------------------------------------------
   // History
@@ -62,6 +77,11 @@ module lroc_evb_chk #(
   reg [  N_COL*`LROC_MARKER_W-1:0] mk_data_reg;
   reg                              in_flight_reg;
   reg [           `LROC_TAG_W-1:0] tag_reg;
+  reg                              more_taken_reg;
+  reg                              cont_reg;
+  reg [                       5:0] cont_pos_reg;
+  reg                              hdr_taken_reg;
+  reg [                       1:0] hdr_blocks_reg;
 
   always @(posedge clk_per) begin
     if (rst_per) begin
@@ -71,6 +91,11 @@ module lroc_evb_chk #(
       mk_hold_reg    <= {N_COL{1'b0}};
       in_flight_reg  <= 1'b0;
       tag_reg        <= {`LROC_TAG_W{1'b0}};
+      more_taken_reg <= 1'b0;
+      cont_reg       <= 1'b0;
+      cont_pos_reg   <= 6'd0;
+      hdr_taken_reg  <= 1'b0;
+      hdr_blocks_reg <= 2'd0;
     end else begin
       ev_hold_reg    <= s_ev_valid & ~s_ev_ready;
       block_hold_reg <= m_block_valid & ~m_block_ready;
@@ -81,6 +106,26 @@ module lroc_evb_chk #(
         tag_reg       <= s_ev_desc[`LROC_EVD_TAG];
       end else if (m_ev_done) begin
         in_flight_reg <= 1'b0;
+      end
+
+      // parts of a record
+      if (pack_load) more_taken_reg <= pack_item_more;
+      if (pack_accept) begin
+        cont_reg     <= pack_more;
+        cont_pos_reg <= pack_end[5:0];
+      end
+
+      // The header is open from the cycle after it is taken until the block
+      // that holds its last bit is written, one block or two from its start.
+      if (header_take) begin
+        hdr_taken_reg  <= 1'b1;
+        hdr_blocks_reg <= 2'd0;
+      end else if (pack_header) begin
+        hdr_blocks_reg <= ((pack_end > 8'd64) ? 2'd2 : 2'd1) - {1'b0, block_valid};
+        hdr_taken_reg  <= ~block_valid | (pack_end > 8'd64);
+      end else if (hdr_taken_reg && block_valid && (hdr_blocks_reg != 2'd0)) begin
+        hdr_blocks_reg <= hdr_blocks_reg - 2'd1;
+        hdr_taken_reg  <= (hdr_blocks_reg != 2'd1);
       end
     end
     ev_desc_reg    <= s_ev_desc;
@@ -146,7 +191,13 @@ module lroc_evb_chk #(
       assert (!pack_header || (in_flight_reg && (header_tag == tag_reg)));
       assert (!(pack_accept && pack_trailer) || (in_flight_reg && (trailer_tag == tag_reg)));
       assert (!m_ev_done || in_flight_reg);
-      assert (!pack_accept || (pack_pos <= LAST_START));
+      assert (!pack_accept || cont_reg || (pack_pos <= LAST_START));
+      assert (!(pack_accept && cont_reg) || (pack_pos == cont_pos_reg));
+      assert (!(pack_load && pack_item_more) || (pack_kind == `LROC_PITEM_RECORD));
+      assert (!(pack_load && more_taken_reg) || ((pack_kind == `LROC_PITEM_RECORD) &&
+                                                 !pack_item_more));
+      assert (hdr_open == hdr_taken_reg);
+      assert (!row_end_push || tree_event);
     end
   end
 `else
@@ -206,8 +257,31 @@ module lroc_evb_chk #(
 
   a_record_room :
   assert property (@(posedge clk_per) disable iff (check_off)
-      !pack_accept || (pack_pos <= LAST_START))
+      !pack_accept || cont_reg || (pack_pos <= LAST_START))
   else $error("record started with fewer than four bits left in the block");
+
+  a_cont_behind :
+  assert property (@(posedge clk_per) disable iff (check_off)
+      !(pack_accept && cont_reg) || (pack_pos == cont_pos_reg))
+  else $error("continuation part not placed right behind its first part");
+
+  a_cont_kind :
+  assert property (@(posedge clk_per) disable iff (check_off)
+      !(pack_load && pack_item_more) || (pack_kind == `LROC_PITEM_RECORD))
+  else $error("continuation flag on an item that is not a tree record");
+
+  a_cont_follows :
+  assert property (@(posedge clk_per) disable iff (check_off)
+      !(pack_load && more_taken_reg) || ((pack_kind == `LROC_PITEM_RECORD) && !pack_item_more))
+  else $error("first part of a record not followed by its last part");
+
+  a_hdr_open :
+  assert property (@(posedge clk_per) disable iff (check_off) hdr_open == hdr_taken_reg)
+  else $error("hdr_open differs from the state of the block that holds the last header");
+
+  a_row_end_tree :
+  assert property (@(posedge clk_per) disable iff (check_off) !row_end_push || tree_event)
+  else $error("row-end item in a region-format event");
 
   // ---------------------------------------------------------------------------
   // Cover points
@@ -221,36 +295,50 @@ module lroc_evb_chk #(
   // a header placed behind the previous event's trailer in one block
   c_events_share_block :
   cover property (@(posedge clk_per) disable iff (check_off) pack_header && (pack_pos != 6'd0));
+
+  // a record too long for one item, whose last part closes a block
+  c_cont_closes_block :
+  cover property (@(posedge clk_per) disable iff (check_off)
+      pack_accept && cont_reg && block_valid);
 `endif
 
 endmodule
 
 bind lroc_evb lroc_evb_chk #(
-    .N_COL(N_COL)
+    .N_COL         (N_COL)
 ) u_evb_chk (
-    .clk_per      (clk_per),
-    .rst_per      (rst_per),
-    .s_ev_valid   (s_ev_valid),
-    .s_ev_desc    (s_ev_desc),
-    .s_ev_ready   (s_ev_ready),
-    .m_ev_done    (m_ev_done),
-    .s_hit_valid  (s_hit_valid),
-    .s_hit_data   (s_hit_data),
-    .s_hit_ready  (s_hit_ready),
-    .s_mk_valid   (s_mk_valid),
-    .s_mk_data    (s_mk_data),
-    .s_mk_ready   (s_mk_ready),
-    .m_block_valid(m_block_valid),
-    .m_block_data (m_block_data),
-    .m_block_ready(m_block_ready),
-    .item_valid   (item_valid),
-    .item_ready   (item_ready),
-    .block_valid  (u_pack.block_valid),
-    .block_ready  (u_pack.block_ready),
-    .pack_accept  (u_pack.pack_accept),
-    .pack_pos     (u_pack.pos_reg),
-    .pack_rec     (u_pack.rec_data_reg),
-    .pack_trailer (u_pack.rec_trailer_reg),
-    .trunc        (trunc),
-    .pad_now      (u_pack.pad_now)
+    .clk_per       (clk_per),
+    .rst_per       (rst_per),
+    .s_ev_valid    (s_ev_valid),
+    .s_ev_desc     (s_ev_desc),
+    .s_ev_ready    (s_ev_ready),
+    .m_ev_done     (m_ev_done),
+    .s_hit_valid   (s_hit_valid),
+    .s_hit_data    (s_hit_data),
+    .s_hit_ready   (s_hit_ready),
+    .s_mk_valid    (s_mk_valid),
+    .s_mk_data     (s_mk_data),
+    .s_mk_ready    (s_mk_ready),
+    .m_block_valid (m_block_valid),
+    .m_block_data  (m_block_data),
+    .m_block_ready (m_block_ready),
+    .item_valid    (item_valid),
+    .item_data     (item_data),
+    .item_ready    (item_ready),
+    .tree_event    (tree_reg),
+    .block_valid   (u_pack.block_valid),
+    .block_ready   (u_pack.block_ready),
+    .pack_load     (u_pack.rec_load),
+    .pack_kind     (u_pack.item_kind),
+    .pack_item_more(u_pack.item_more),
+    .pack_accept   (u_pack.pack_accept),
+    .pack_pos      (u_pack.pos_reg),
+    .pack_rec      (u_pack.rec_data_reg),
+    .pack_len      (u_pack.rec_len_reg),
+    .pack_more     (u_pack.rec_more_reg),
+    .pack_is_header(u_pack.rec_header_reg),
+    .pack_trailer  (u_pack.rec_trailer_reg),
+    .hdr_open      (hdr_open),
+    .trunc         (trunc),
+    .pad_now       (u_pack.pad_now)
 );
