@@ -150,7 +150,8 @@ descriptor (event count, bunch count, tag, effective window, header flags) with 
 The builder answers with ``ev_done`` when the trailer is written into the block stream, and with
 ``cap_drop`` when the hit cap is reached. The table answers a matrix reset with ``ev_close`` (close the
 event being built at once) and holds ``ev_mreset`` high for an event that was in the table during a
-matrix reset.
+matrix reset. The builder takes ``cfg_tree_format`` (``MODE`` bit 1) in the cycle in which it takes
+the descriptor, writes it into the header's format flag and keeps it for the event.
 
 3.5 Configuration and monitoring
 --------------------------------
@@ -184,12 +185,27 @@ Kind     Name        Record
                      when the two fall in one cycle. Length 0.
 ======== =========== ==================================================================================
 
+In a tree-format event the walk ends a core column only in a cycle in which the item FIFO has room,
+so every column end writes its row end. The cap's row end is written in the first cycle in which the
+sent count equals the cap, or the walk stops until the FIFO has room for it. Columns passed by the
+empty-column scan hold no hit and write no row end. An event closed by a matrix reset writes no
+further row end, since its trailer ends the row. Region-format events write no row end, and their
+walk is the same as in release 1.0.
+
 A packer item is 74 bits: kind (73:72), a continuation flag (71), length (70:64) and record (63:0).
 Hit items of region-format events pass unchanged, with the builder item's record in 50:0, and the
 packer codes them as region records (interface section 6.3). Headers and trailers pass left-aligned
-in 63:0. Kind 3 carries a tree record, left-aligned, 1 to 64 bits long. A tree record of more than 64
-bits is handed over as two items, and the first has the continuation flag set. The packer places the
-second part right behind the first, even where fewer than four bits of the block remain.
+in 63:0. Kind 3 carries a tree record, left-aligned, 1 to 64 bits long. Record bits past the length
+must be zero. A tree record of more than 64 bits is handed over as two items, and the first has the
+continuation flag set. The packer places the second part right behind the first, even where fewer
+than four bits of the block remain, and applies the four-bit rule of interface section 6.1 only where
+a record starts.
+
+The packer takes one item per cycle and writes at most one block per cycle into its block FIFO. A
+part starts at bit 63 of the block at the latest and is at most 64 bits long, so it ends in the next
+block at the latest. ``hdr_open`` rises in the cycle after the packer takes a header item. It falls in
+the cycle after the block that holds the header's last bit is written into the block FIFO, so a header
+that crosses a block boundary keeps it high until the second block is written.
 
 ``lroc_evb_tree`` has the ports below besides the two item streams (``s_item_*`` from the item FIFO,
 ``m_item_*`` to the packer) and ``clk_per`` and ``rst_per``.
@@ -199,8 +215,8 @@ Port          Dir   Function
 ============= ===== ====================================================================================
 ``col_empty`` in    The column walk is in an event and its current core column presents neither a hit
                     word nor an end marker
-``hdr_open``  in    From the packer: the block that holds the last header taken has not been written
-                    into the block FIFO yet
+``hdr_open``  in    From the packer: the block that holds the last bit of the last header taken has
+                    not been written into the block FIFO yet
 ============= ===== ====================================================================================
 
 In a region-format event the unit forwards every item, one per cycle. In a tree-format event it
@@ -516,7 +532,7 @@ reason. There is one.
 =================== ======== ==================================================================
 File                Lines    Reason
 =================== ======== ==================================================================
-``lroc_evb.v``      312-318  Foreign end-marker arm. The matrix drains one event at a time, so
+``lroc_evb.v``      334-342  Foreign end-marker arm. The matrix drains one event at a time, so
                              every end marker carries the tag being built (interface section 5.9)
 =================== ======== ==================================================================
 
@@ -597,6 +613,10 @@ a short two-column run, and ``CNT_MARKERR`` has no cause at the ports. Their sat
 therefore reached in the monitoring unit tests, which drive the counter inputs directly and read
 every counter through the register port against the testbench's own count. The lane-count points sit in their own checker on the lane dealer,
 because the event builder does not see ``LANES``.
+
+The event builder's checker also has ``c_cont_closes_block``, the last part of a tree record of more
+than 64 bits that closes a block. It was added with the tree format, and no listed test has reached
+it yet.
 
 7 Layout
 ========
