@@ -341,7 +341,7 @@ class lroc_model;
     case (address)
       `LROC_REG_LATENCY:      return 16'h01FF;
       `LROC_REG_WINDOW:       return 16'h0003;
-      `LROC_REG_MODE:         return 16'h0001;
+      `LROC_REG_MODE:         return 16'h0003;
       `LROC_REG_TIMEOUT:      return 16'hFFFF;
       `LROC_REG_HIT_CAP:      return 16'h03FF;
       `LROC_REG_PACK_HOLD:    return 16'h00FF;
@@ -1478,6 +1478,7 @@ class lroc_model;
     ev.tag    = trig.tag;
     ev.window = trig.weff;
     ev.hflags = trig.hflags;
+    ev.tree   = 1'b0;
     sent      = trig.hits.size();
     if (sent > trig.hit_cap) sent = trig.hit_cap;
     prev_ccol = -1;

@@ -2,6 +2,9 @@
 // lroc_tb_record.svh : event records, record parser and packer
 // =============================================================================
 
+// header length with the format flag (section 6.2)
+localparam int LROC_HEADER_LEN = 45;
+
 // -----------------------------------------------------------------------------
 // Event as seen at the lanes, or as predicted
 // -----------------------------------------------------------------------------
@@ -31,6 +34,7 @@ class lroc_event_rec;
   int          tag;
   int          window;
   bit    [5:0] hflags;
+  bit          tree;
   // hits
   lroc_hit_rec hits[$];
   // trailer
@@ -45,7 +49,8 @@ class lroc_event_rec;
   int          trailer_crossing;
 
   function string show_header();
-    return $sformatf("ev%0d bc%0d tag%0d win%0d flags%b", evcnt, bcnt, tag, window, hflags);
+    return $sformatf("ev%0d bc%0d tag%0d win%0d flags%b %s", evcnt, bcnt, tag, window, hflags,
+                     tree ? "tree" : "region");
   endfunction
 
   function string show_trailer();
@@ -65,6 +70,7 @@ class lroc_record_codec;
     push_bits(q, ev.tag, 6);
     push_bits(q, ev.window - 1, 2);
     push_bits(q, ev.hflags, 6);
+    push_bits(q, ev.tree, 1);
   endfunction
 
   static function void hit(ref bit q[$], lroc_hit_rec h, int window);
@@ -184,9 +190,9 @@ class lroc_record_parser;
       v = peek(4);
       case (v[3:2])
         2'b11: begin
-          if (available() < `LROC_HEADER_BITS) return;
-          header(peek(`LROC_HEADER_BITS));
-          consume(`LROC_HEADER_BITS);
+          if (available() < LROC_HEADER_LEN) return;
+          header(peek(LROC_HEADER_LEN));
+          consume(LROC_HEADER_LEN);
         end
         2'b10, 2'b01: begin
           int fixed;
@@ -235,11 +241,12 @@ class lroc_record_parser;
       events.push_back(open_event);
     end
     ev                      = new;
-    ev.evcnt                = v[41:26];
-    ev.bcnt                 = v[25:14];
-    ev.tag                  = v[13:8];
-    ev.window               = int'(v[7:6]) + 1;
-    ev.hflags               = v[5:0];
+    ev.evcnt                = v[42:27];
+    ev.bcnt                 = v[26:15];
+    ev.tag                  = v[14:9];
+    ev.window               = int'(v[8:7]) + 1;
+    ev.hflags               = v[6:1];
+    ev.tree                 = v[0];
     ev.first_block_crossing = crossing_at(0);
     open_event              = ev;
   endfunction

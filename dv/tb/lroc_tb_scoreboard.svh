@@ -92,6 +92,7 @@ class lroc_scoreboard;
     if (exp.bcnt >= 0 && got.bcnt != exp.bcnt) field(who, "bunch count", got.bcnt, exp.bcnt);
     if (got.tag != exp.tag) field(who, "tag", got.tag, exp.tag);
     if (got.window != exp.window) field(who, "window", got.window, exp.window);
+    if (got.tree != exp.tree) field(who, "format flag", got.tree, exp.tree);
     if ((got.hflags & care) != (exp.hflags & care))
       lroc_report::error($sformatf("%s: header flags %b, expected %b (care %b)", who, got.hflags,
                                    exp.hflags, care));

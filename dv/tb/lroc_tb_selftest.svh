@@ -175,8 +175,8 @@ class lroc_test_selftest extends lroc_test;
       bit [63:0] v;
       v = 0;
       foreach (q[k]) v = {v[62:0], q[k]};
-      expect_eq("header bits", v, 64'hC48_D2AF_2A61);
-      expect_eq("header length", q.size(), `LROC_HEADER_BITS);
+      expect_eq("header bits", v, 64'h1891_A55E_54C2);
+      expect_eq("header length", q.size(), LROC_HEADER_LEN);
     end
 
     for (int e = 0; e < 60; e++) begin
