@@ -42,6 +42,7 @@ class lroc_rhit;
   bit          stored   = 1'b0;
   lroc_trigger owner;
   int          offset   = 0;
+  int          offset_alt = -1;
   bit          dropped  = 1'b0;
   // hit crossing from which the entry is free again, once it is known
   int          free_lo  = 32'h3FFF_FFFF;
@@ -192,6 +193,65 @@ class lroc_inj_pulse;
 endclass
 
 // -----------------------------------------------------------------------------
+// Tree records of an event (section 6.6)
+// -----------------------------------------------------------------------------
+// Region hits in drain order become one record per region row and window
+// offset. A row ends at another row and at a hit of a region that the row's
+// record of the same offset already holds. The row ends that only the timing
+// of the first block causes are not made here.
+class lroc_tree_encoder;
+  lroc_tree_rec open[4];
+  lroc_tree_rec out[$];
+
+  function void records(lroc_hit_rec hits[$], int window);
+    int ccol;
+    int rrow;
+    out.delete();
+    foreach (open[o]) open[o] = null;
+    ccol = -1;
+    rrow = -1;
+    foreach (hits[k]) begin
+      lroc_hit_rec h;
+      h = hits[k];
+      if (h.ccol != ccol || h.rrow != rrow || (open[h.offset] != null &&
+                                                open[h.offset].map(h.rcol) != 0)) begin
+        row_end(window);
+        ccol = h.ccol;
+        rrow = h.rrow;
+      end
+      if (open[h.offset] == null) begin
+        open[h.offset]        = new;
+        open[h.offset].ccol   = h.ccol;
+        open[h.offset].rrow   = h.rrow;
+        open[h.offset].offset = h.offset;
+      end
+      for (int b = 0; b < 4; b++) begin
+        if (!h.map[b]) continue;
+        open[h.offset].leaves[4*h.rcol+b] = 1'b1;
+        open[h.offset].tot[4*h.rcol+b]    = h.tot[b];
+      end
+    end
+    row_end(window);
+  endfunction
+
+  // records of the row in ascending offset, in the delta form where it applies
+  function void row_end(int window);
+    for (int o = 0; o < 4; o++) begin
+      lroc_tree_rec r;
+      bit           q[$];
+      r = open[o];
+      if (r == null) continue;
+      r.abs_form = !(out.size() > 0 && out[$].ccol == r.ccol && r.rrow >= out[$].rrow &&
+                     r.rrow - out[$].rrow <= `LROC_DELTA_MAX);
+      r.delta    = r.abs_form ? 0 : r.rrow - out[$].rrow;
+      lroc_record_codec::tree(q, r, window);
+      out.push_back(r);
+      open[o] = null;
+    end
+  endfunction
+endclass
+
+// -----------------------------------------------------------------------------
 // Model
 // -----------------------------------------------------------------------------
 class lroc_model;
@@ -305,6 +365,10 @@ class lroc_model;
   // monitoring blocks (section 7.4)
   int                mon_written     = -1000000;
 
+  // changes of the FORMAT bit (section 6.6), from the reset value 0
+  int                format_at[$];
+  bit                format_to[$];
+
   function new(int n_col);
     this.n_col = n_col;
     for (int a = 8'h20; a <= 8'h2B; a++) cnt[a] = new;
@@ -370,7 +434,39 @@ class lroc_model;
   endfunction
 
   function bit request_mode();
-    return regs[`LROC_REG_MODE][0];
+    return regs[`LROC_REG_MODE][`LROC_MODE_REQUEST];
+  endfunction
+
+  function bit tree_format();
+    return regs[`LROC_REG_MODE][`LROC_MODE_TREE];
+  endfunction
+
+  function void format_change(int n, bit value);
+    format_at.push_back(n);
+    format_to.push_back(value);
+  endfunction
+
+  // Values that FORMAT takes in crossings from to last
+  function void format_range(int from, int last, output bit may_region, output bit may_tree);
+    bit value;
+    value      = 1'b0;
+    may_region = 1'b0;
+    may_tree   = 1'b0;
+    foreach (format_at[k]) if (format_at[k] <= from) value = format_to[k];
+    if (value) may_tree = 1'b1;
+    else may_region = 1'b1;
+    foreach (format_at[k]) begin
+      if (format_at[k] <= from || format_at[k] > last) continue;
+      if (format_to[k]) may_tree = 1'b1;
+      else may_region = 1'b1;
+    end
+  endfunction
+
+  // a change to value in from + 1 to last
+  function bit format_written(bit value, int from, int last);
+    foreach (format_at[k]) if (format_at[k] > from && format_at[k] <= last && format_to[k] == value)
+      return 1'b1;
+    return 1'b0;
   endfunction
 
   function int active_lanes();
@@ -644,6 +740,8 @@ class lroc_model;
       timeout_written = n;
       timeout_before  = regs[address];
     end
+    if (address == `LROC_REG_MODE && data[`LROC_MODE_TREE] != tree_format())
+      format_change(n, data[`LROC_MODE_TREE]);
     regs[address] = data & mask;
     case (address)
       `LROC_REG_MON_INTERVAL: mon_written = n;
@@ -1359,6 +1457,7 @@ class lroc_model;
   function void periphery_reset(int n);
     in_per_reset   = 1'b1;
     per_reset_from = n;
+    if (tree_format()) format_change(n, 1'b0);
     reset_registers();
     foreach (cnt[a]) cnt[a].clear(n);
     busy_count_from = n;
@@ -1478,7 +1577,6 @@ class lroc_model;
     ev.tag    = trig.tag;
     ev.window = trig.weff;
     ev.hflags = trig.hflags;
-    ev.tree   = 1'b0;
     sent      = trig.hits.size();
     if (sent > trig.hit_cap) sent = trig.hit_cap;
     prev_ccol = -1;
@@ -1494,6 +1592,7 @@ class lroc_model;
       hr.rcol     = rh.rcol;
       hr.map      = rh.map;
       hr.offset   = rh.offset;
+      hr.offset_alt = rh.offset_alt;
       hr.abs_form = !(rh.ccol == prev_ccol && rh.rrow - prev_rrow >= 0 &&
                       rh.rrow - prev_rrow <= `LROC_DELTA_MAX);
       hr.delta    = hr.abs_form ? 0 : rh.rrow - prev_rrow;

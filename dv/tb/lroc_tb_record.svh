@@ -17,6 +17,9 @@ class lroc_hit_rec;
   bit [3:0] map;
   int       offset;
   int       tot[4];
+  // tree record that carried the hit, and a second offset the model allows
+  int       record     = -1;
+  int       offset_alt = -1;
 
   function string show();
     string s;
@@ -24,6 +27,39 @@ class lroc_hit_rec;
                   map, offset);
     for (int b = 0; b < 4; b++) if (map[b]) s = {s, $sformatf(" %0d", tot[b])};
     return s;
+  endfunction
+endclass
+
+// Tree record (section 6.6): leaf 4 k + b is pixel b of region column k.
+class lroc_tree_rec;
+  bit        abs_form;
+  int        ccol;
+  int        rrow;
+  int        delta;
+  int        offset;
+  bit [15:0] leaves;
+  int        tot[16];
+  int        bits;
+  int        block    = -1;
+  int        position = -1;
+
+  function string show();
+    string s;
+    s = $sformatf("%s c%0d r%0d off%0d leaves%b %0d bits tot", abs_form ? "abs" : "dlt", ccol,
+                  rrow, offset, leaves, bits);
+    for (int leaf = 0; leaf < 16; leaf++) if (leaves[leaf]) s = {s, $sformatf(" %0d", tot[leaf])};
+    return s;
+  endfunction
+
+  function bit [3:0] map(int rcol);
+    return leaves[4*rcol+:4];
+  endfunction
+
+  function bit same_as(lroc_tree_rec other);
+    if (other.ccol != ccol || other.rrow != rrow || other.offset != offset) return 1'b0;
+    if (other.leaves != leaves) return 1'b0;
+    for (int leaf = 0; leaf < 16; leaf++) if (leaves[leaf] && other.tot[leaf] != tot[leaf]) return 1'b0;
+    return 1'b1;
   endfunction
 endclass
 
@@ -35,8 +71,9 @@ class lroc_event_rec;
   int          window;
   bit    [5:0] hflags;
   bit          tree;
-  // hits
-  lroc_hit_rec hits[$];
+  // hits, and in the tree format the records that carried them
+  lroc_hit_rec  hits[$];
+  lroc_tree_rec trees[$];
   // trailer
   bit          has_trailer;
   int          t_tag;
@@ -44,9 +81,11 @@ class lroc_event_rec;
   int          hit_count;
   bit    [2:0] tflags;
   int          trunc_count;
-  // block crossings
+  // block crossings, merged block of the header, record bits
   int          first_block_crossing;
   int          trailer_crossing;
+  int          header_block;
+  int          bits = 0;
 
   function string show_header();
     return $sformatf("ev%0d bc%0d tag%0d win%0d flags%b %s", evcnt, bcnt, tag, window, hflags,
@@ -86,6 +125,44 @@ class lroc_record_codec;
     push_bits(q, h.map, 4);
     if (window > 1) push_bits(q, h.offset, 2);
     for (int b = 0; b < 4; b++) if (h.map[b]) push_bits(q, h.tot[b], 4);
+  endfunction
+
+  static function void tree(ref bit q[$], input lroc_tree_rec r, input int window);
+    int start;
+    start = q.size();
+    if (r.abs_form) begin
+      push_bits(q, 2'b10, 2);
+      push_bits(q, r.ccol, 5);
+      push_bits(q, r.rrow, 7);
+    end else begin
+      push_bits(q, 2'b01, 2);
+      push_bits(q, r.delta, 4);
+    end
+    if (window > 1) push_bits(q, r.offset, 2);
+    tree_code(q, r.leaves, 0, 16);
+    for (int leaf = 0; leaf < 16; leaf++) if (r.leaves[leaf]) push_bits(q, r.tot[leaf], 4);
+    r.bits = q.size() - start;
+  endfunction
+
+  // Node over leaves first .. first + size - 1, in preorder: 0 left half
+  // only, 10 right half only, 11 both.
+  static function void tree_code(ref bit q[$], input bit [15:0] leaves, input int first,
+                                 input int size);
+    bit left;
+    bit right;
+    if (size == 1) return;
+    left  = 1'b0;
+    right = 1'b0;
+    for (int leaf = first; leaf < first + size / 2; leaf++) left |= leaves[leaf];
+    for (int leaf = first + size / 2; leaf < first + size; leaf++) right |= leaves[leaf];
+    if (!left && !right) return;
+    if (!right) q.push_back(1'b0);
+    else begin
+      q.push_back(1'b1);
+      q.push_back(left);
+    end
+    if (left) tree_code(q, leaves, first, size / 2);
+    if (right) tree_code(q, leaves, first + size / 2, size / 2);
   endfunction
 
   static function void trailer(ref bit q[$], lroc_event_rec ev);
@@ -134,6 +211,7 @@ class lroc_record_parser;
   lroc_event_rec events[$];
   int            records      = 0;
   int            pad_blocks   = 0;
+  int            block_base   = 0;
 
   function void take(lroc_block block);
     blocks.push_back(block);
@@ -173,7 +251,20 @@ class lroc_record_parser;
     while (pos >= 64 && blocks.size() > 0) begin
       pos -= 64;
       void'(blocks.pop_front());
+      block_base++;
     end
+  endfunction
+
+  // n-th bit from the cursor
+  function bit bit_at(int n);
+    return blocks[(pos + n) / 64].payload[63-(pos+n)%64];
+  endfunction
+
+  function int field_at(int n, int width);
+    int v;
+    v = 0;
+    for (int i = 0; i < width; i++) v = (v << 1) | bit_at(n + i);
+    return v;
   endfunction
 
   function void parse();
@@ -199,6 +290,11 @@ class lroc_record_parser;
           int need;
           int window;
           bit abs_form;
+          if (open_event != null && open_event.tree) begin
+            if (!tree_record(v[3:2] == `LROC_REC_HIT_ABS)) return;
+            records++;
+            continue;
+          end
           abs_form = (v[3:2] == `LROC_REC_HIT_ABS);
           fixed  = abs_form ? 20 : 12;
           window = (open_event != null) ? open_event.window : 1;
@@ -233,6 +329,91 @@ class lroc_record_parser;
     end
   endfunction
 
+  // Tree record at the cursor; 0 while its last bit has not arrived.
+  function bit tree_record(bit abs_form);
+    lroc_tree_rec r;
+    lroc_hit_rec  h;
+    int           at;
+    bit           incomplete;
+    bit    [15:0] leaves;
+    int           window;
+    window = open_event.window;
+    at     = abs_form ? 14 : 6;
+    if (window > 1) at += 2;
+    if (available() < at + 1) return 1'b0;
+    incomplete  = 1'b0;
+    leaves = 0;
+    tree_node(at, 0, 16, leaves, incomplete);
+    if (incomplete || available() < at + 4 * $countones(leaves)) return 1'b0;
+    r          = new;
+    r.abs_form = abs_form;
+    r.leaves   = leaves;
+    r.bits     = at + 4 * $countones(leaves);
+    r.block    = block_base;
+    r.position = 64 * block_base + pos;
+    if (abs_form) begin
+      r.ccol = field_at(2, 5);
+      r.rrow = field_at(7, 7);
+    end else begin
+      r.delta = field_at(2, 4);
+      if (open_event.trees.size() == 0) begin
+        lroc_report::error("delta tree record first in its event");
+      end else begin
+        r.ccol = open_event.trees[$].ccol;
+        r.rrow = open_event.trees[$].rrow + r.delta;
+      end
+    end
+    r.offset = (window > 1) ? field_at(abs_form ? 14 : 6, 2) : 0;
+    for (int leaf = 0; leaf < 16; leaf++) begin
+      if (!leaves[leaf]) continue;
+      r.tot[leaf] = field_at(at, 4);
+      at += 4;
+    end
+    consume(r.bits);
+    open_event.bits += r.bits;
+    open_event.trees.push_back(r);
+    for (int k = 0; k < 4; k++) begin
+      if (r.map(k) == 0) continue;
+      h          = new;
+      h.abs_form = r.abs_form;
+      h.ccol     = r.ccol;
+      h.rrow     = r.rrow;
+      h.rcol     = k;
+      h.map      = r.map(k);
+      h.offset   = r.offset;
+      h.record   = open_event.trees.size() - 1;
+      for (int b = 0; b < 4; b++) h.tot[b] = r.tot[4*k+b];
+      open_event.hits.push_back(h);
+    end
+    return 1'b1;
+  endfunction
+
+  // Reads the code of one node and those below it from bit at on.
+  function void tree_node(ref int at, input int first, input int size, ref bit [15:0] leaves,
+                          ref bit incomplete);
+    bit left;
+    bit right;
+    if (size == 1) begin
+      leaves[first] = 1'b1;
+      return;
+    end
+    if (incomplete || available() < at + 2) begin
+      incomplete = 1'b1;
+      return;
+    end
+    if (!bit_at(at)) begin
+      left  = 1'b1;
+      right = 1'b0;
+      at += 1;
+    end else begin
+      left  = bit_at(at + 1);
+      right = 1'b1;
+      at += 2;
+    end
+    if (left) tree_node(at, first, size / 2, leaves, incomplete);
+    if (right) tree_node(at, first + size / 2, size / 2, leaves, incomplete);
+  endfunction
+
   function void header(bit [63:0] v);
     lroc_event_rec ev;
     if (open_event != null) begin
@@ -248,6 +429,8 @@ class lroc_record_parser;
     ev.hflags               = v[6:1];
     ev.tree                 = v[0];
     ev.first_block_crossing = crossing_at(0);
+    ev.header_block         = block_base;
+    ev.bits                 = LROC_HEADER_LEN;
     open_event              = ev;
   endfunction
 
@@ -285,6 +468,7 @@ class lroc_record_parser;
       lroc_report::error("hit record outside an event");
       return;
     end
+    open_event.bits += need;
     if (!abs_form) begin
       if (open_event.hits.size() == 0) begin
         lroc_report::error("delta hit record first in its event");
@@ -303,6 +487,7 @@ class lroc_record_parser;
       lroc_report::error("trailer outside an event");
       return;
     end
+    open_event.bits += need;
     open_event.has_trailer      = 1'b1;
     open_event.t_tag            = (v >> (shift + 25)) & 6'h3F;
     open_event.t_bcnt           = (v >> (shift + 13)) & 12'hFFF;

@@ -43,6 +43,15 @@ class lroc_scoreboard;
   int        recent_bunch[int];
   int        recent_status[int];
 
+  // hit format of the events received (section 6.6)
+  bit        format_seen      = 1'b0;
+  bit        format_prev      = 1'b0;
+  int        format_prev_from = 0;
+  int        tree_events      = 0;
+  int        tree_records     = 0;
+  int        tree_split_rows  = 0;
+  lroc_tree_encoder encoder   = new;
+
   // received events and register values, kept for the target runs
   bit            keep_events = 1'b0;
   lroc_trigger   kept_triggers[$];
@@ -92,7 +101,7 @@ class lroc_scoreboard;
     if (exp.bcnt >= 0 && got.bcnt != exp.bcnt) field(who, "bunch count", got.bcnt, exp.bcnt);
     if (got.tag != exp.tag) field(who, "tag", got.tag, exp.tag);
     if (got.window != exp.window) field(who, "window", got.window, exp.window);
-    if (got.tree != exp.tree) field(who, "format flag", got.tree, exp.tree);
+    check_format(who, trig, got);
     if ((got.hflags & care) != (exp.hflags & care))
       lroc_report::error($sformatf("%s: header flags %b, expected %b (care %b)", who, got.hflags,
                                    exp.hflags, care));
@@ -106,13 +115,16 @@ class lroc_scoreboard;
     end
 
     // hits
-    if (trig.hits_prefix) begin
+    if (got.tree) begin
+      compare_tree_hits(who, trig, got, exp, alt_tot);
+      check_tree_records(who, trig, got, exp);
+    end else if (trig.hits_prefix) begin
       if (got.hits.size() > exp.hits.size())
         field(who, "hit records (at most)", got.hits.size(), exp.hits.size());
     end else if (got.hits.size() != exp.hits.size()) begin
       field(who, "hit records", got.hits.size(), exp.hits.size());
     end
-    for (int k = 0; k < got.hits.size() && k < exp.hits.size(); k++) begin
+    for (int k = 0; k < got.hits.size() && k < exp.hits.size() && !got.tree; k++) begin
       compare_hit($sformatf("%s hit %0d", who, k), got.hits[k], exp.hits[k], exp.window, alt_tot,
                   k);
       hits_checked++;
@@ -145,16 +157,206 @@ class lroc_scoreboard;
 
   function void compare_hit(string who, lroc_hit_rec got, lroc_hit_rec exp, int window,
                             int alt_tot[$], int k);
-    if (got.abs_form != exp.abs_form) field(who, "absolute form", got.abs_form, exp.abs_form);
+    if (got.record < 0 && got.abs_form != exp.abs_form)
+      field(who, "absolute form", got.abs_form, exp.abs_form);
     if (got.ccol != exp.ccol) field(who, "core column", got.ccol, exp.ccol);
     if (got.rrow != exp.rrow) field(who, "region row", got.rrow, exp.rrow);
     if (got.rcol != exp.rcol) field(who, "region column", got.rcol, exp.rcol);
     if (got.map != exp.map) field(who, "hit map", got.map, exp.map);
-    if (window > 1 && got.offset != exp.offset) field(who, "window offset", got.offset, exp.offset);
+    if (window > 1 && got.offset != exp.offset && got.offset != exp.offset_alt)
+      field(who, "window offset", got.offset, exp.offset);
     for (int b = 0; b < 4; b++) begin
       if (!exp.map[b] || !got.map[b]) continue;
       if (got.tot[b] != exp.tot[b] && got.tot[b] != alt_tot[4*k+b])
         field($sformatf("%s pixel %0d", who, b), "ToT", got.tot[b], exp.tot[b]);
+    end
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Format (section 6.6)
+  // ---------------------------------------------------------------------------
+  // The builder samples FORMAT when it starts the event, which falls between
+  // the drain start and the trailer, so a write in that span allows either
+  // value. Events change format at one point: a change from one event to the
+  // next needs a write after the earlier event could have started.
+  function void check_format(string who, lroc_trigger trig, lroc_event_rec got);
+    int from;
+    int last;
+    bit may_region;
+    bit may_tree;
+    from  = ((trig.drain_start >= 0) ? trig.drain_start : trig.taken_at) - 2;
+    last = got.trailer_crossing + 1;
+    model.format_range(from, last, may_region, may_tree);
+    if (got.tree ? !may_tree : !may_region)
+      lroc_report::error($sformatf("%s: %s format, FORMAT was %0d from crossing %0d to %0d", who,
+                                   got.tree ? "tree" : "region", !got.tree, from, last));
+    if (format_seen && got.tree != format_prev &&
+        !model.format_written(got.tree, format_prev_from, last))
+      lroc_report::error($sformatf("%s: %s format after an event in the other format, with no write between",
+                                   who, got.tree ? "tree" : "region"));
+    format_seen      = 1'b1;
+    format_prev      = got.tree;
+    format_prev_from = from;
+    if (got.tree) tree_events++;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Tree-format events (section 6.6)
+  // ---------------------------------------------------------------------------
+  // Records are split by timing, so the region hits are matched one by one:
+  // every expected hit exactly once, or a prefix in drain order when a matrix
+  // reset closed the event.
+  function void compare_tree_hits(string who, lroc_trigger trig, lroc_event_rec got,
+                                  lroc_event_rec exp, int alt_tot[$]);
+    bit matched[];
+    int count;
+    matched = new[exp.hits.size()];
+    foreach (got.hits[g]) begin
+      lroc_hit_rec h;
+      int          best;
+      h    = got.hits[g];
+      best = -1;
+      foreach (exp.hits[e]) begin
+        lroc_hit_rec x;
+        x = exp.hits[e];
+        if (matched[e] || x.ccol != h.ccol || x.rrow != h.rrow || x.rcol != h.rcol) continue;
+        if (exp.window > 1 && h.offset != x.offset && h.offset != x.offset_alt) continue;
+        if (best < 0) best = e;
+        if (x.map == h.map) begin
+          best = e;
+          break;
+        end
+      end
+      if (best < 0) begin
+        lroc_report::error($sformatf("%s: hit %s of record %0d not expected", who, h.show(),
+                                     h.record));
+        continue;
+      end
+      matched[best] = 1'b1;
+      compare_hit($sformatf("%s hit %0d", who, best), h, exp.hits[best], exp.window, alt_tot, best);
+      hits_checked++;
+    end
+    count = trig.hits_prefix ? got.hits.size() : exp.hits.size();
+    foreach (exp.hits[e])
+      if (!matched[e] && e < count)
+        lroc_report::error($sformatf("%s: hit %0d (%s) missing", who, e, exp.hits[e].show()));
+  endfunction
+
+  // Fields, the delta rule, order, and row ends where section 6.6 allows them.
+  function void check_tree_records(string who, lroc_trigger trig, lroc_event_rec got,
+                                   lroc_event_rec exp);
+    int first;
+    tree_records += got.trees.size();
+    foreach (got.trees[i]) begin
+      lroc_tree_rec r;
+      lroc_tree_rec p;
+      string        where;
+      r     = got.trees[i];
+      where = $sformatf("%s record %0d (%s)", who, i, r.show());
+      if (r.ccol >= model.n_col) lroc_report::error({where, ": core column out of range"});
+      if (r.rrow >= `LROC_RROWS) lroc_report::error({where, ": region row out of range"});
+      if (got.window > 1 && r.offset >= got.window)
+        lroc_report::error({where, ": offset outside the window"});
+      if (r.bits < `LROC_TREE_REC_MIN || r.bits > (r.abs_form ? `LROC_TREE_REC_MAX : 102))
+        lroc_report::error({where, ": length out of range"});
+      if (i == 0) continue;
+      p = got.trees[i-1];
+      if (r.ccol < p.ccol || (r.ccol == p.ccol && r.rrow < p.rrow))
+        lroc_report::error({where, ": out of drain order"});
+      if (r.abs_form && r.ccol == p.ccol && r.rrow >= p.rrow && r.rrow - p.rrow <= `LROC_DELTA_MAX)
+        lroc_report::error({where, ": absolute form where the delta form applies"});
+    end
+
+    // each row of a core column
+    first = 0;
+    for (int i = 1; i <= got.trees.size(); i++) begin
+      if (i < got.trees.size() && got.trees[i].ccol == got.trees[first].ccol &&
+          got.trees[i].rrow == got.trees[first].rrow)
+        continue;
+      check_row(who, got, first, i);
+      first = i;
+    end
+    compare_late_rows(who, trig, got, exp);
+  endfunction
+
+  // Offsets ascend within the records of one row end, so a record whose
+  // offset does not exceed the one before starts another row end. That row
+  // end needs a repeated region (a region column in both records of one
+  // offset), or must follow records that began in the header's block or the
+  // block after it. Every hit after a row end drains after those before it.
+  function void check_row(string who, lroc_event_rec got, int first, int last);
+    int starts[$];
+    for (int i = first; i < last; i++)
+      if (i == first || got.trees[i].offset <= got.trees[i-1].offset) starts.push_back(i);
+    starts.push_back(last);
+    if (starts.size() > 2) tree_split_rows++;
+    for (int k = 0; k + 2 < starts.size(); k++) begin
+      int    high;
+      int    low;
+      bit    repeated;
+      bit    early;
+      string where;
+      high     = -1;
+      low      = 4;
+      repeated = 1'b0;
+      for (int i = starts[k]; i < starts[k+1]; i++) begin
+        for (int c = 0; c < 4; c++) if (got.trees[i].map(c) != 0 && c > high) high = c;
+        for (int j = starts[k+1]; j < starts[k+2]; j++)
+          if (got.trees[j].offset == got.trees[i].offset)
+            for (int c = 0; c < 4; c++)
+              if (got.trees[i].map(c) != 0 && got.trees[j].map(c) != 0) repeated = 1'b1;
+      end
+      for (int j = starts[k+1]; j < starts[k+2]; j++)
+        for (int c = 3; c >= 0; c--) if (got.trees[j].map(c) != 0 && c < low) low = c;
+      early = got.trees[starts[k+1]-1].block <= got.header_block + 1;
+      where = $sformatf("%s records %0d and %0d (core column %0d, region row %0d)", who,
+                        starts[k+1] - 1, starts[k+1], got.trees[first].ccol,
+                        got.trees[first].rrow);
+      if (!repeated && !early)
+        lroc_report::error($sformatf(
+            "%s: row split with no repeated region, after a record in block %0d (header in %0d)",
+            where, got.trees[starts[k+1]-1].block, got.header_block));
+      if (high > low)
+        lroc_report::error($sformatf("%s: region column %0d after %0d across a row end", where,
+                                     low, high));
+    end
+  endfunction
+
+  // A row whose first record begins after the block that follows the
+  // header's has no row end for timing, so it matches the model's records.
+  function void compare_late_rows(string who, lroc_trigger trig, lroc_event_rec got,
+                                  lroc_event_rec exp);
+    lroc_hit_rec taken[$];
+    int          count;
+    int          first;
+    count = trig.hits_prefix ? got.hits.size() : exp.hits.size();
+    for (int e = 0; e < count && e < exp.hits.size(); e++) begin
+      if (exp.hits[e].offset_alt >= 0) return;
+      taken.push_back(exp.hits[e]);
+    end
+    encoder.records(taken, exp.window);
+    first = 0;
+    for (int i = 1; i <= got.trees.size(); i++) begin
+      lroc_tree_rec want[$];
+      if (i < got.trees.size() && got.trees[i].ccol == got.trees[first].ccol &&
+          got.trees[i].rrow == got.trees[first].rrow)
+        continue;
+      if (got.trees[first].block > got.header_block + 1) begin
+        foreach (encoder.out[k])
+          if (encoder.out[k].ccol == got.trees[first].ccol &&
+              encoder.out[k].rrow == got.trees[first].rrow)
+            want.push_back(encoder.out[k]);
+        if (want.size() != i - first)
+          lroc_report::error($sformatf("%s: core column %0d region row %0d in %0d records, model %0d",
+                                       who, got.trees[first].ccol, got.trees[first].rrow,
+                                       i - first, want.size()));
+        else
+          foreach (want[k])
+            if (!got.trees[first+k].same_as(want[k]))
+              lroc_report::error($sformatf("%s record %0d: %s, model %s", who, first + k,
+                                           got.trees[first+k].show(), want[k].show()));
+      end
+      first = i;
     end
   endfunction
 

@@ -132,6 +132,7 @@ virtual class lroc_target_test extends lroc_test;
   // record bits of one event as received, without sync headers
   static function int record_bits(lroc_event_rec ev);
     int bits;
+    if (ev.tree) return ev.bits;
     bits = LROC_HEADER_LEN + `LROC_TRAILER_BITS + (ev.tflags[2] ? `LROC_TRUNC_CNT_W : 0);
     foreach (ev.hits[k])
       bits += (ev.hits[k].abs_form ? 20 : 12) + ((ev.window > 1) ? 2 : 0) +
