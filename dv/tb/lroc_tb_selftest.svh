@@ -19,6 +19,9 @@ class lroc_test_selftest extends lroc_test;
     gearbox_round_trip(0);
     gearbox_round_trip(13);
     records_round_trip();
+    tree_vectors();
+    tree_round_trip();
+    tree_checks();
     sensor_pileup();
     model_loss();
   endfunction
@@ -264,6 +267,304 @@ class lroc_test_selftest extends lroc_test;
       expect_eq("records: trailer flags", got.tflags, ev.tflags);
       expect_eq("records: truncated", got.trunc_count, ev.trunc_count);
     end
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Tree records against hand-computed values
+  // ---------------------------------------------------------------------------
+  static function longint bits_value(bit q[$]);
+    longint v;
+    v = 0;
+    foreach (q[k]) v = (v << 1) | q[k];
+    return v;
+  endfunction
+
+  static function lroc_hit_rec region_hit(int ccol, int rrow, int rcol, bit [3:0] map, int offset,
+                                          int tot_base);
+    lroc_hit_rec h;
+    h        = new;
+    h.ccol   = ccol;
+    h.rrow   = rrow;
+    h.rcol   = rcol;
+    h.map    = map;
+    h.offset = offset;
+    for (int b = 0; b < 4; b++) h.tot[b] = map[b] ? 1 + (tot_base + b) % 15 : 0;
+    return h;
+  endfunction
+
+  function void tree_vectors();
+    lroc_tree_encoder encoder;
+    lroc_tree_rec     r;
+    lroc_hit_rec      hits[$];
+    bit               q[$];
+    encoder = new;
+
+    // worked example: leaves 0 (ToT 5) and 5 (ToT 7) in core column 3, row 10
+    hits.push_back(region_hit(3, 10, 0, 4'b0001, 0, 4));
+    hits.push_back(region_hit(3, 10, 1, 4'b0010, 0, 5));
+    encoder.records(hits, 1);
+    expect_eq("worked example records", encoder.out.size(), 1);
+    r = encoder.out[0];
+    lroc_record_codec::tree(q, r, 1);
+    expect_eq("worked example length", q.size(), 30);
+    expect_eq("worked example bits", bits_value(q), 30'b10_00011_0001010_01100010_0101_0111);
+
+    // one pixel takes 4 to 8 code bits: leaf 0 alone 0000, leaf 15 alone 10101010
+    r        = new;
+    r.leaves = 16'h0001;
+    q.delete();
+    lroc_record_codec::tree_code(q, r.leaves, 0, 16);
+    expect_eq("code of leaf 0", bits_value(q), 4'b0000);
+    expect_eq("code length of leaf 0", q.size(), 4);
+    q.delete();
+    lroc_record_codec::tree_code(q, 16'h8000, 0, 16);
+    expect_eq("code of leaf 15", bits_value(q), 8'b10101010);
+    q.delete();
+    lroc_record_codec::tree_code(q, 16'h0402, 0, 16);
+    expect_eq("code of leaves 1 and 10", bits_value(q), 10'b11_0_0_10_0_10_0);
+    expect_eq("code length of leaves 1 and 10", q.size(), 10);
+
+    // shortest record: delta form, one pixel at leaf 0, window 1
+    r          = new;
+    r.abs_form = 1'b0;
+    r.delta    = 9;
+    r.leaves   = 16'h0001;
+    r.tot[0]   = 14;
+    q.delete();
+    lroc_record_codec::tree(q, r, 1);
+    expect_eq("14-bit record length", q.size(), 14);
+    expect_eq("14-bit record bits", bits_value(q), 14'b01_1001_0000_1110);
+
+    // longest record: absolute form, offset, 16 pixels
+    r          = new;
+    r.abs_form = 1'b1;
+    r.ccol     = 31;
+    r.rrow     = 95;
+    r.offset   = 3;
+    r.leaves   = 16'hFFFF;
+    for (int leaf = 0; leaf < 16; leaf++) r.tot[leaf] = 15 - leaf % 15;
+    q.delete();
+    lroc_record_codec::tree(q, r, 4);
+    expect_eq("110-bit record length", q.size(), 110);
+    expect_eq("110-bit record address", bits_value(q[0:15]), 16'b10_11111_1011111_11);
+    for (int k = 16; k < 46; k++) expect_eq("110-bit record code", q[k], 1);
+    for (int leaf = 0; leaf < 16; leaf++)
+      expect_eq("110-bit record ToT", bits_value(q[46+4*leaf:49+4*leaf]), 15 - leaf % 15);
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Model's tree encoder against the parser
+  // ---------------------------------------------------------------------------
+  // Events in the tree format with hand-made records first (the worked example,
+  // a 14-bit record, a 110-bit record across a block boundary), then random
+  // region hits in drain order with repeated regions.
+  function void tree_round_trip();
+    lroc_tree_encoder  encoder;
+    lroc_record_packer packer;
+    lroc_record_parser parser;
+    lroc_event_rec     sent[$];
+    lroc_tree_rec      records[$][$];
+    lroc_event_rec     ev;
+    bit                q[$];
+    encoder = new;
+    packer  = new;
+    parser  = new;
+
+    for (int e = 0; e < 80; e++) begin
+      lroc_hit_rec hits[$];
+      int          ccol;
+      int          rrow;
+      ev        = new;
+      ev.evcnt  = rng.below(65536);
+      ev.bcnt   = rng.below(4096);
+      ev.tag    = rng.below(64);
+      ev.window = rng.range(1, 4);
+      ev.hflags = rng.below(64);
+      ev.tree   = 1'b1;
+      case (e)
+        0: begin
+          ev.window = 1;
+          hits.push_back(region_hit(3, 10, 0, 4'b0001, 0, 4));
+          hits.push_back(region_hit(3, 10, 1, 4'b0010, 0, 5));
+        end
+        1: begin
+          ev.window = 1;
+          hits.push_back(region_hit(5, 40, 2, 4'b1000, 0, 3));
+          hits.push_back(region_hit(5, 49, 0, 4'b0001, 0, 7));
+        end
+        2: begin
+          ev.window = 4;
+          for (int k = 0; k < 4; k++) hits.push_back(region_hit(31, 95, k, 4'b1111, 3, 4 * k));
+        end
+        default: begin
+          ccol = rng.below(32);
+          rrow = rng.below(96);
+          for (int k = rng.range(0, 24); k > 0; k--) begin
+            lroc_hit_rec h;
+            int          rcol;
+            if (rng.chance(1, 5)) begin
+              ccol = ccol + rng.range(1, 3);
+              rrow = rng.below(96);
+            end else if (rng.chance(1, 3)) begin
+              rrow = rrow + rng.range(1, 20);
+            end
+            if (ccol > 31 || rrow > 95) break;
+            rcol = (hits.size() > 0 && hits[$].ccol == ccol && hits[$].rrow == rrow) ?
+                hits[$].rcol + (rng.chance(1, 4) ? 0 : rng.range(0, 1)) : rng.below(4);
+            if (rcol > 3) break;
+            h = region_hit(ccol, rrow, rcol, rng.chance(1, 6) ? 4'hF : rng.range(1, 15),
+                           rng.below(ev.window), rng.below(15));
+            hits.push_back(h);
+          end
+        end
+      endcase
+      encoder.records(hits, ev.window);
+      ev.hits        = hits;
+      ev.has_trailer = 1'b1;
+      ev.t_tag       = ev.tag;
+      ev.t_bcnt      = ev.bcnt;
+      ev.hit_count   = hits.size();
+      ev.tflags      = rng.below(8);
+      ev.trunc_count = ev.tflags[2] ? rng.below(65536) : 0;
+      sent.push_back(ev);
+      records.push_back(encoder.out);
+      q.delete();
+      lroc_record_codec::header(q, ev);
+      packer.add(q);
+      foreach (encoder.out[k]) begin
+        q.delete();
+        lroc_record_codec::tree(q, encoder.out[k], ev.window);
+        packer.add(q);
+      end
+      q.delete();
+      lroc_record_codec::trailer(q, ev);
+      packer.add(q);
+      if (e % 7 == 6) packer.pad();
+    end
+    packer.pad();
+    foreach (packer.payloads[k]) begin
+      lroc_block block;
+      block          = new;
+      block.header   = `LROC_SYNC_DATA;
+      block.payload  = packer.payloads[k];
+      block.crossing = k;
+      parser.take(block);
+    end
+
+    expect_eq("tree events", parser.events.size(), sent.size());
+    foreach (parser.events[e]) begin
+      lroc_event_rec got;
+      if (e >= sent.size()) break;
+      got = parser.events[e];
+      ev  = sent[e];
+      expect_eq("tree: format flag", got.tree, 1);
+      expect_eq("tree: window", got.window, ev.window);
+      expect_eq("tree: hit count", got.hit_count, ev.hits.size());
+      expect_eq("tree: region hits", got.hits.size(), ev.hits.size());
+      expect_eq("tree: records", got.trees.size(), records[e].size());
+      foreach (got.trees[k]) begin
+        if (k >= records[e].size()) break;
+        expect_eq($sformatf("tree: event %0d record %0d", e, k),
+                  got.trees[k].same_as(records[e][k]), 1);
+        expect_eq("tree: record form", got.trees[k].abs_form, records[e][k].abs_form);
+        expect_eq("tree: record length", got.trees[k].bits, records[e][k].bits);
+      end
+      foreach (ev.hits[k]) begin
+        bit found;
+        found = 1'b0;
+        foreach (got.hits[j]) begin
+          bit same;
+          same = got.hits[j].ccol == ev.hits[k].ccol && got.hits[j].rrow == ev.hits[k].rrow &&
+              got.hits[j].rcol == ev.hits[k].rcol && got.hits[j].map == ev.hits[k].map &&
+              (ev.window == 1 || got.hits[j].offset == ev.hits[k].offset);
+          for (int b = 0; b < 4; b++) if (got.hits[j].tot[b] != ev.hits[k].tot[b]) same = 1'b0;
+          if (same) found = 1'b1;
+        end
+        expect_eq($sformatf("tree: event %0d hit %0d decoded", e, k), found, 1);
+      end
+    end
+
+    // the hand-made records, and records across a block boundary
+    if (parser.events.size() >= 3) begin
+      int across;
+      expect_eq("worked example as parsed", parser.events[0].trees[0].bits, 30);
+      expect_eq("14-bit record as parsed", parser.events[1].trees[1].bits, 14);
+      expect_eq("110-bit record as parsed", parser.events[2].trees[0].bits, 110);
+      across = 0;
+      foreach (parser.events[e])
+        foreach (parser.events[e].trees[k])
+          if (parser.events[e].trees[k].position % 64 + parser.events[e].trees[k].bits > 64)
+            across++;
+      if (across < 10)
+        lroc_report::error($sformatf("selftest: %0d tree records across a block boundary", across));
+      lroc_report::info($sformatf("selftest: %0d tree-format events, %0d across a block boundary",
+                                  parser.events.size(), across));
+    end
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Record checks of the scoreboard on faulty record lists
+  // ---------------------------------------------------------------------------
+  function lroc_tree_rec tree_rec(int ccol, int rrow, int offset, bit [15:0] leaves, int block,
+                                  bit abs_form = 1'b0);
+    lroc_tree_rec r;
+    r          = new;
+    r.abs_form = abs_form;
+    r.ccol     = ccol;
+    r.rrow     = rrow;
+    r.offset   = offset;
+    r.leaves   = leaves;
+    r.block    = block;
+    r.bits     = 40;
+    return r;
+  endfunction
+
+  // Runs a check that must report errors (or none), with its messages held back.
+  function void expect_flagged(string what, lroc_event_rec ev, bit flagged);
+    lroc_model      model;
+    lroc_scoreboard sb;
+    int             errors_before;
+    int             print;
+    model  = new(32);
+    sb     = new(model);
+    errors_before = lroc_report::errors;
+    print  = lroc_report::max_print;
+    lroc_report::max_print = -2;
+    sb.check_row("selftest", ev, 0, ev.trees.size());
+    begin
+      int found;
+      found = lroc_report::errors - errors_before;
+      lroc_report::errors    = errors_before;
+      lroc_report::max_print = print;
+      if ((found > 0) != flagged)
+        lroc_report::error($sformatf("selftest record check %s: %0d errors", what, found));
+    end
+  endfunction
+
+  function void tree_checks();
+    lroc_event_rec ev;
+
+    // one row, offset 1 twice, in late blocks without a repeated region
+    ev              = new;
+    ev.window       = 2;
+    ev.header_block = 0;
+    ev.trees        = '{tree_rec(4, 7, 0, 16'h0001, 3, 1), tree_rec(4, 7, 1, 16'h0010, 3),
+                        tree_rec(4, 7, 1, 16'h0100, 3)};
+    expect_flagged("late split", ev, 1);
+
+    // the same right after the header's block
+    ev.trees[1].block = 1;
+    expect_flagged("split after the header's block", ev, 0);
+
+    // a repeated region justifies it in any block
+    ev.trees[1].block  = 3;
+    ev.trees[2].leaves = 16'h0020;
+    expect_flagged("split at a repeated region", ev, 0);
+
+    // drain order broken across the row end
+    ev.trees[1].block  = 1;
+    ev.trees[2].leaves = 16'h0001;
+    expect_flagged("region column going back", ev, 1);
   endfunction
 
   // ---------------------------------------------------------------------------
