@@ -24,11 +24,13 @@ package lroc_tb_pkg;
   typedef class lroc_tests_errors;
   typedef class lroc_tests_services;
   typedef class lroc_tests_targets;
+  typedef class lroc_tests_tree;
   `include "lroc_tb_tests.svh"
   `include "lroc_tb_tests_readout.svh"
   `include "lroc_tb_tests_errors.svh"
   `include "lroc_tb_tests_services.svh"
   `include "lroc_tb_tests_targets.svh"
+  `include "lroc_tb_tests_tree.svh"
   `include "lroc_tb_selftest.svh"
 
 endpackage

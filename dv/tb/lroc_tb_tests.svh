@@ -626,6 +626,7 @@ class lroc_tests;
         if (t == null) t = lroc_tests_errors::create(name);
         if (t == null) t = lroc_tests_services::create(name);
         if (t == null) t = lroc_tests_targets::create(name);
+        if (t == null) t = lroc_tests_tree::create(name);
         return t;
       end
     endcase

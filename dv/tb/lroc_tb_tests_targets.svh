@@ -13,6 +13,7 @@ virtual class lroc_target_test extends lroc_test;
   int      window       = 1;
   int      lanes        = 1;
   bit      request_mode = 1'b0;
+  bit      tree_format  = 1'b0;
   int      hits_from    = 32'h3FFF_FFFF;
   int      hits_until   = -1;
   int      trigger_at[$];
@@ -32,6 +33,7 @@ virtual class lroc_target_test extends lroc_test;
     void'($value$plusargs("LANES=%d", lanes));
     void'($value$plusargs("LATENCY=%d", latency));
     if ($value$plusargs("MODE=%d", value)) request_mode = value[0];
+    if ($value$plusargs("FORMAT=%d", value)) tree_format = value[0];
   endfunction
 
   // Registers; returns the first crossing whose hits are stored under them.
@@ -43,7 +45,8 @@ virtual class lroc_target_test extends lroc_test;
     start = env.command_ready(env.first_e);
     ready = env.setup(latency, window);
     if (lanes > 1) ready = lroc_env::max2(ready, env.write(`LROC_REG_LANES, lanes - 1, start) + 2);
-    if (request_mode) ready = lroc_env::max2(ready, env.write(`LROC_REG_MODE, 1, start) + 2);
+    if (request_mode || tree_format)
+      ready = lroc_env::max2(ready, env.write(`LROC_REG_MODE, {tree_format, request_mode}, start) + 2);
     rng = new(env.sensor.rng.next());
     return ready;
   endfunction
@@ -107,6 +110,18 @@ virtual class lroc_target_test extends lroc_test;
     $display("FIGURE run occupancy=%0d window=%0d lanes=%0d mode=%s latency=%0d triggers=%0d events=%0d hits=%0d",
              occupancy, window, lanes, request_mode ? "request" : "automatic", latency,
              trigger_at.size(), env.sb.kept_events.size(), env.sb.hits_checked);
+    $display("FIGURE event_size format=%s occupancy=%0d window=%0d mean_bits=%0.1f events=%0d",
+             tree_format ? "tree" : "region", occupancy, window, mean_event_bits(),
+             env.sb.kept_events.size());
+  endfunction
+
+  // records with their share of sync headers
+  function real mean_event_bits();
+    longint sum;
+    if (env.sb.kept_events.size() == 0) return 0.0;
+    sum = 0;
+    foreach (env.sb.kept_events[k]) sum += record_bits(env.sb.kept_events[k]);
+    return real'(sum) * 66.0 / 64.0 / real'(env.sb.kept_events.size());
   endfunction
 
   function int region_losses_read();
@@ -156,8 +171,8 @@ class lroc_test_target_first extends lroc_target_test;
   localparam int TARGET = 16;
   int request_last[int];
 
-  function new();
-    super.new("target_first_block");
+  function new(string name = "target_first_block");
+    super.new(name);
   endfunction
 
   virtual function void build();
@@ -222,6 +237,29 @@ class lroc_test_target_first extends lroc_target_test;
 endclass
 
 // -----------------------------------------------------------------------------
+// First block with a 16-word first row
+// -----------------------------------------------------------------------------
+// Every event has four regions at four offsets in the first region row of
+// core column 0, so that row drains over 16 crossings while the header's
+// block waits for its records.
+class lroc_test_target_first_row extends lroc_test_target_first;
+  function new();
+    super.new("target_first_row");
+    window   = 4;
+    triggers = 20;
+  endfunction
+
+  virtual function void build();
+    super.build();
+    foreach (trigger_at[k])
+      for (int offset = 0; offset < 4; offset++)
+        for (int rcol = 0; rcol < 4; rcol++)
+          env.hit(2 * rcol + offset % 2, offset / 2, trigger_at[k] - latency + offset,
+                  1 + (rcol + offset + k) % 8);
+  endfunction
+endclass
+
+// -----------------------------------------------------------------------------
 // Trailer within 80 crossings of its trigger, no hit loss, event size
 // -----------------------------------------------------------------------------
 class lroc_test_target_trailer extends lroc_target_test;
@@ -280,6 +318,10 @@ class lroc_test_target_trailer extends lroc_target_test;
       share       = 100.0 * lane_mean * 1.0e6 / (real'(`LROC_LANE_W) * 40.0e6);
       $display("FIGURE event_bits_mean=%0.1f lane_bits_per_event=%0.1f guide=%0d lane_share_1mhz_percent=%0.1f",
                record_mean, lane_mean, SIZE_GUIDE, share);
+      // the requirement's figure, checked in the tree format
+      if (tree_format && record_mean >= SIZE_GUIDE)
+        lroc_report::error($sformatf("mean tree-format event of %0.1f bits, target under %0d",
+                                     record_mean, SIZE_GUIDE));
     end
 
     // no hit loss
@@ -493,6 +535,7 @@ class lroc_tests_targets;
   static function lroc_test create(string name);
     case (name)
       "target_first_block": begin lroc_test_target_first t = new; return t; end
+      "target_first_row":   begin lroc_test_target_first_row t = new; return t; end
       "target_trailer":     begin lroc_test_target_trailer t = new; return t; end
       "target_overflow":    begin lroc_test_target_overflow t = new; return t; end
       "target_busy":        begin lroc_test_target_busy t = new; return t; end
