@@ -12,6 +12,7 @@ package lroc_evb_model_pkg;
   localparam int MAX_COL = 32;
   localparam int BLOCK_BITS = 64;
   localparam int MIN_ROOM = 4;
+  localparam int HEADER_BITS = 45;
   localparam int TRUNC_MAX = 65535;
 
   localparam int REC_HEADER = 0;
@@ -36,6 +37,7 @@ package lroc_evb_model_pkg;
     bit [5:0]  tag;
     bit [1:0]  window;
     bit [5:0]  hflags;
+    bit        tree;
     // hit, ToT of pixel b in bits 4b+3:4b and zero for a pixel that did not fire
     bit        delta;
     bit [4:0]  ccol;
@@ -79,8 +81,8 @@ package lroc_evb_model_pkg;
     case (r.kind)
       REC_HEADER:
       return $sformatf(
-          "header evcnt %h bcnt %h tag %0d window %0d flags %b", r.evcnt, r.bcnt, r.tag,
-          r.window + 1, r.hflags);
+          "header evcnt %h bcnt %h tag %0d window %0d flags %b format %s", r.evcnt, r.bcnt,
+          r.tag, r.window + 1, r.hflags, r.tree ? "tree" : "region");
       REC_HIT:
       return $sformatf(
           "%s hit col %0d row %0d drow %0d rcol %0d map %b offset %0d tot %h",
@@ -107,6 +109,7 @@ package lroc_evb_model_pkg;
     bit [5:0]  tag;
     bit [1:0]  window;
     bit [5:0]  hflags;
+    bit        tree;
     bit [31:0] plan     [MAX_COL][$];
     bit [31:0] written  [MAX_COL][$];
     int        dropped  [MAX_COL];
@@ -138,6 +141,7 @@ package lroc_evb_model_pkg;
         mk_done[c] = 1'b0;
       end
       cap = 1023;
+      tree = 1'b0;
       mreset = 1'b0;
       closed = 1'b0;
       finalized = 1'b0;
@@ -227,6 +231,7 @@ package lroc_evb_model_pkg;
       r.tag = tag;
       r.window = window;
       r.hflags = hflags;
+      r.tree = tree;
       exp.push_back(r);
 
       sent = 0;
@@ -359,7 +364,7 @@ package lroc_evb_model_pkg;
         r.block = blk;
         r.pos = pos;
         case (peek(0, 2))
-          2'b11: len = 44;
+          2'b11: len = HEADER_BITS;
           2'b10: len = bits.size() < 20 ? 20 : hit_length(16, 20);
           2'b01: len = bits.size() < 12 ? 12 : hit_length(8, 12);
           default: len = peek(2, 2) != 2'b01 ? 0 : bits.size() < 35 ? 35 : peek(32, 1) ? 51 : 35;
@@ -375,6 +380,7 @@ package lroc_evb_model_pkg;
             r.tag = take(6);
             r.window = take(2);
             r.hflags = take(6);
+            r.tree = take(1);
             if (in_event) errs.push_back($sformatf("block %0d: header inside an event", blk));
             in_event = 1'b1;
             have_hit = 1'b0;

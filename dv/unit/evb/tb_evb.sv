@@ -35,6 +35,7 @@ module tb_evb #(
   logic                              rst_per;
   logic [         `LROC_PHASE_W-1:0] bx_phase;
   logic [        `LROC_HITCAP_W-1:0] cfg_hit_cap;
+  logic                              cfg_tree_format;
   logic [     `LROC_PACK_HOLD_W-1:0] cfg_pack_hold;
   logic                              s_ev_valid;
   logic [           `LROC_EVD_W-1:0] s_ev_desc;
@@ -58,29 +59,30 @@ module tb_evb #(
   lroc_evb #(
       .N_COL(N_COL)
   ) u_evb (
-      .clk_per      (clk_per),
-      .rst_per      (rst_per),
-      .bx_phase     (bx_phase),
-      .cfg_hit_cap  (cfg_hit_cap),
-      .cfg_pack_hold(cfg_pack_hold),
-      .s_ev_valid   (s_ev_valid),
-      .s_ev_desc    (s_ev_desc),
-      .s_ev_ready   (s_ev_ready),
-      .m_ev_done    (m_ev_done),
-      .m_cap_drop   (m_cap_drop),
-      .s_ev_close   (s_ev_close),
-      .s_ev_mreset  (s_ev_mreset),
-      .s_hit_valid  (s_hit_valid),
-      .s_hit_data   (s_hit_data),
-      .s_hit_ready  (s_hit_ready),
-      .s_mk_valid   (s_mk_valid),
-      .s_mk_data    (s_mk_data),
-      .s_mk_ready   (s_mk_ready),
-      .m_block_valid(m_block_valid),
-      .m_block_data (m_block_data),
-      .m_block_ready(m_block_ready),
-      .marker_err   (marker_err),
-      .trunc        (trunc)
+      .clk_per        (clk_per),
+      .rst_per        (rst_per),
+      .bx_phase       (bx_phase),
+      .cfg_hit_cap    (cfg_hit_cap),
+      .cfg_tree_format(cfg_tree_format),
+      .cfg_pack_hold  (cfg_pack_hold),
+      .s_ev_valid     (s_ev_valid),
+      .s_ev_desc      (s_ev_desc),
+      .s_ev_ready     (s_ev_ready),
+      .m_ev_done      (m_ev_done),
+      .m_cap_drop     (m_cap_drop),
+      .s_ev_close     (s_ev_close),
+      .s_ev_mreset    (s_ev_mreset),
+      .s_hit_valid    (s_hit_valid),
+      .s_hit_data     (s_hit_data),
+      .s_hit_ready    (s_hit_ready),
+      .s_mk_valid     (s_mk_valid),
+      .s_mk_data      (s_mk_data),
+      .s_mk_ready     (s_mk_ready),
+      .m_block_valid  (m_block_valid),
+      .m_block_data   (m_block_data),
+      .m_block_ready  (m_block_ready),
+      .marker_err     (marker_err),
+      .trunc          (trunc)
   );
 
   // ---------------------------------------------------------------------------
@@ -106,6 +108,7 @@ module tb_evb #(
   // settings as driven
   int          set_cap;
   int          set_hold;
+  bit          set_tree;
 
   // end-of-column FIFOs
   item_t       hitq            [N_COL][$];
@@ -367,6 +370,7 @@ module tb_evb #(
         if (seen.tag != want.tag) return "tag";
         if (seen.window != want.window) return "window";
         if (seen.hflags != want.hflags) return "flags";
+        if (seen.tree != want.tree) return "format";
       end
       REC_HIT: begin
         if (seen.delta != want.delta) return "address form";
@@ -545,6 +549,7 @@ module tb_evb #(
     s_ev_close = close_now;
     cfg_hit_cap = set_cap;
     cfg_pack_hold = set_hold;
+    cfg_tree_format = set_tree;
 
     // descriptor, held once offered
     s_ev_valid = 1'b0;
@@ -618,6 +623,7 @@ module tb_evb #(
       void'(offer_at.pop_front());
       building.accept_cycle = cycle;
       building.cap = set_cap;
+      building.tree = cfg_tree_format;
       if (building.finalized) building.predict(N_COL);
       sb_q.push_back(building);
       if (trace) $display("trace %0d: event %0d taken in phase %0d", now, building.id, phase);
@@ -788,6 +794,7 @@ module tb_evb #(
     sb_in_event = 1'b0;
     set_cap = 1023;
     set_hold = 20;
+    set_tree = 1'b0;
     ready_pct = 100;
     stall_permille = 0;
     stall_max = 1;
@@ -815,6 +822,7 @@ module tb_evb #(
     bx_phase = '0;
     cfg_hit_cap = 10'd1023;
     cfg_pack_hold = 8'd20;
+    cfg_tree_format = 1'b0;
     s_ev_valid = 1'b0;
     s_ev_desc = '0;
     s_ev_close = 1'b0;

@@ -291,11 +291,11 @@
     settle();
     grant_pct = 100;
 
-    // Two events that end exactly on a block boundary (113 and 79 bits): the
+    // Two events that end exactly on a block boundary (112 and 80 bits): the
     // full block leaves without waiting for the hold.
     set_hold = 30;
-    a = new_event(1);
-    a.add_hit(0, 7, 2, 4'b0111, 1);
+    a = new_event();
+    a.add_hit(0, 7, 2, 4'b0111, 0);
     b = new_event();
     queue_event(a);
     queue_event(b);
