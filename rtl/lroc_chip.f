@@ -28,6 +28,8 @@ rtl/lroc_mon_stamp.v
 rtl/lroc_mon_svc.v
 rtl/lroc_evb.v
 rtl/lroc_evb_pack.v
+rtl/lroc_evb_tree.v
+rtl/lroc_evb_tree_enc.v
 rtl/lroc_stripe.v
 rtl/lroc_lane.v
 

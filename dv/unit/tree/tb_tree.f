@@ -7,6 +7,7 @@
 rtl/lib/lroc_ram.v
 rtl/lib/lroc_fifo.v
 rtl/lroc_evb_tree.v
+rtl/lroc_evb_tree_enc.v
 rtl/lroc_evb_pack.v
 
 // testbench
