@@ -169,9 +169,9 @@ module lroc_evb #(
   reg                   item_valid;
   reg  [    ITEM_W-1:0] item_data;
   wire                  item_ready;
-  wire                  tree_valid;
-  wire [    ITEM_W-1:0] tree_data;
-  wire                  tree_ready;
+  wire                  queue_valid;
+  wire [    ITEM_W-1:0] queue_data;
+  wire                  queue_ready;
   // the builder uses the ready flag only
   /* verilator lint_off UNUSEDSIGNAL */
   wire [ITEM_FIFO_AW:0] item_level;
@@ -187,9 +187,9 @@ module lroc_evb #(
       .s_valid(item_valid),
       .s_data (item_data),
       .s_ready(item_ready),
-      .m_valid(tree_valid),
-      .m_data (tree_data),
-      .m_ready(tree_ready),
+      .m_valid(queue_valid),
+      .m_data (queue_data),
+      .m_ready(queue_ready),
       .level  (item_level)
   );
 
@@ -491,23 +491,83 @@ module lroc_evb #(
   // ---------------------------------------------------------------------------
   // Tree records
   // ---------------------------------------------------------------------------
-  wire                     pack_valid;
-  wire [`LROC_PITEM_W-1:0] pack_data;
-  wire                     pack_ready;
+  wire                     tree_in_valid;
+  wire                     tree_in_ready;
+  wire                     tree_out_valid;
+  wire [`LROC_PITEM_W-1:0] tree_out_data;
+  wire                     tree_out_ready;
   wire                     hdr_open;
 
   lroc_evb_tree u_tree (
       .clk_per     (clk_per),
       .rst_per     (rst_per),
-      .s_item_valid(tree_valid),
-      .s_item_data (tree_data),
-      .s_item_ready(tree_ready),
+      .s_item_valid(tree_in_valid),
+      .s_item_data (queue_data),
+      .s_item_ready(tree_in_ready),
       .col_empty   (col_empty),
       .hdr_open    (hdr_open),
-      .m_item_valid(pack_valid),
-      .m_item_data (pack_data),
-      .m_item_ready(pack_ready)
+      .m_item_valid(tree_out_valid),
+      .m_item_data (tree_out_data),
+      .m_item_ready(tree_out_ready)
   );
+
+  // ---------------------------------------------------------------------------
+  // Region-format shortcut
+  // ---------------------------------------------------------------------------
+  // The tree unit takes several cycles to pass an item. A region-format event
+  // whose header finds that unit empty therefore goes straight to the packer,
+  // which keeps the timing of the region format. Otherwise it follows the
+  // earlier events through the unit, so that the items keep their order.
+  localparam PAD_W = `LROC_PITEM_REC_W - REC_W;
+  localparam FORMAT_BIT = REC_W - `LROC_HEADER_BITS;
+  localparam EVENTS_W = 3;
+
+  reg  [         EVENTS_W-1:0] tree_events_reg;
+  reg                          direct_reg;
+  wire [`LROC_ITEM_KIND_W-1:0] queue_kind;
+  wire                         queue_header;
+  wire                         direct;
+  wire [`LROC_PITEM_REC_W-1:0] direct_rec;
+  wire                         tree_in_header;
+  wire                         tree_out_trailer;
+  wire                         pack_valid;
+  wire [    `LROC_PITEM_W-1:0] pack_data;
+  wire                         pack_ready;
+
+  assign queue_kind = queue_data[`LROC_ITEM_KIND];
+  assign queue_header = (queue_kind == `LROC_ITEM_HEADER);
+  assign direct = queue_valid & (queue_header ?
+      (~queue_data[FORMAT_BIT] & (tree_events_reg == {EVENTS_W{1'b0}})) : direct_reg);
+  assign direct_rec = (queue_kind == `LROC_ITEM_HIT) ?
+      {{PAD_W{1'b0}}, queue_data[`LROC_ITEM_REC]} : {queue_data[`LROC_ITEM_REC], {PAD_W{1'b0}}};
+
+  assign tree_in_valid = queue_valid & ~direct;
+  assign queue_ready = direct ? pack_ready : tree_in_ready;
+  assign tree_out_ready = pack_ready & ~direct;
+  assign pack_valid = direct ? queue_valid : tree_out_valid;
+  assign pack_data = direct ?
+      {queue_kind, 1'b0, 1'b0, queue_data[`LROC_ITEM_LEN], direct_rec} : tree_out_data;
+
+  // events inside the tree unit, from header in to trailer out
+  assign tree_in_header = tree_in_valid & tree_in_ready & queue_header;
+  assign tree_out_trailer = tree_out_valid & tree_out_ready &
+      (tree_out_data[`LROC_PITEM_KIND] == `LROC_ITEM_TRAILER);
+
+  always @(posedge clk_per) begin
+    if (rst_per) begin
+      tree_events_reg <= {EVENTS_W{1'b0}};
+      direct_reg      <= 1'b0;
+    end else begin
+      if (tree_in_header && !tree_out_trailer) begin
+        tree_events_reg <= tree_events_reg + 1'b1;
+      end else if (tree_out_trailer && !tree_in_header) begin
+        tree_events_reg <= tree_events_reg - 1'b1;
+      end
+      if (queue_valid && queue_ready && queue_header) begin
+        direct_reg <= direct;
+      end
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // Packer

@@ -25,6 +25,8 @@ module lroc_evb_chk #(
     input wire [          `LROC_ITEM_W-1:0] item_data,
     input wire                              item_ready,
     input wire                              tree_event,
+    input wire                              direct,
+    input wire                              tree_out_valid,
     input wire                              block_valid,
     input wire                              block_ready,
     input wire                              pack_load,
@@ -198,6 +200,7 @@ module lroc_evb_chk #(
                                                  !pack_item_more));
       assert (hdr_open == hdr_taken_reg);
       assert (!row_end_push || tree_event);
+      assert (!(direct && tree_out_valid));
     end
   end
 `else
@@ -283,6 +286,10 @@ module lroc_evb_chk #(
   assert property (@(posedge clk_per) disable iff (check_off) !row_end_push || tree_event)
   else $error("row-end item in a region-format event");
 
+  a_direct_alone :
+  assert property (@(posedge clk_per) disable iff (check_off) !(direct && tree_out_valid))
+  else $error("item sent past the tree unit while that unit holds an item");
+
   // ---------------------------------------------------------------------------
   // Cover points
   // ---------------------------------------------------------------------------
@@ -326,6 +333,8 @@ bind lroc_evb lroc_evb_chk #(
     .item_data     (item_data),
     .item_ready    (item_ready),
     .tree_event    (tree_reg),
+    .direct        (direct),
+    .tree_out_valid(tree_out_valid),
     .block_valid   (u_pack.block_valid),
     .block_ready   (u_pack.block_ready),
     .pack_load     (u_pack.rec_load),
