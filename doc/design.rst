@@ -226,6 +226,13 @@ an accumulator is not empty. The unit accepts one hit item per cycle except in c
 row's records leave, and it takes a row end, a header or a trailer only after every accumulator of
 the previous row has left.
 
+An item takes five cycles through ``lroc_evb_tree``. ``lroc_evb`` counts the events inside the unit,
+from the header going in to the trailer coming out, and a region-format event whose header reaches
+the head of the item FIFO while that count is zero goes from the item FIFO straight to the packer.
+Such an event reaches the packer in the same cycles as in release 1.0. A region-format event that
+finds an earlier event inside the unit follows it through the unit, which keeps the items in order
+and delays the event by five cycles.
+
 4 Protocol models
 =================
 
