@@ -609,6 +609,7 @@ Cover point                      Case                                           
 ``c_hit_cap_trunc``              Event truncated at the hit cap                     ``top2_err_hit_cap``             21
 ``c_hold_padding``               Partial block padded after ``PACK_HOLD``           ``top2_err_desync_resync``       28
 ``c_events_share_block``         Header placed behind the previous trailer          ``top2_err_hit_cap``             28
+``c_cont_closes_block``          Last part of a two-part tree record closes a block ``top2_tree_offsets``            9
 ``c_lanes_1``                    Data block dealt with one lane active              ``top2_err_hit_cap``             150
 ``c_lanes_2``                    Data block dealt with two lanes active             ``top2_svc_lanes``               48
 ``c_lanes_3``                    Data block dealt with three lanes active           ``top2_svc_lanes``               44
@@ -620,10 +621,6 @@ a short two-column run, and ``CNT_MARKERR`` has no cause at the ports. Their sat
 therefore reached in the monitoring unit tests, which drive the counter inputs directly and read
 every counter through the register port against the testbench's own count. The lane-count points sit in their own checker on the lane dealer,
 because the event builder does not see ``LANES``.
-
-The event builder's checker also has ``c_cont_closes_block``, the last part of a tree record of more
-than 64 bits that closes a block. It was added with the tree format, and no listed test has reached
-it yet.
 
 7 Layout
 ========
