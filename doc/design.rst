@@ -226,12 +226,13 @@ an accumulator is not empty. The unit accepts one hit item per cycle except in c
 row's records leave, and it takes a row end, a header or a trailer only after every accumulator of
 the previous row has left.
 
-An item takes five cycles through ``lroc_evb_tree``. ``lroc_evb`` counts the events inside the unit,
-from the header going in to the trailer coming out, and a region-format event whose header reaches
-the head of the item FIFO while that count is zero goes from the item FIFO straight to the packer.
-Such an event reaches the packer in the same cycles as in release 1.0. A region-format event that
-finds an earlier event inside the unit follows it through the unit, which keeps the items in order
-and delays the event by five cycles.
+An item takes five cycles through ``lroc_evb_tree``. ``lroc_evb`` counts the events routed through
+the unit, from the header written into the item FIFO to the trailer leaving the unit. A region-format
+event whose header is written while that count is zero goes from the item FIFO straight to the
+packer, and reaches it in the same cycles as in release 1.0. Every other event goes through the unit,
+which keeps the items in order and delays a region-format event by five cycles. The route is kept in
+a flop beside each item of the FIFO, so the route of the head does not wait for the FIFO's read
+data.
 
 4 Protocol models
 =================

@@ -172,10 +172,7 @@ module lroc_evb #(
   wire                  queue_valid;
   wire [    ITEM_W-1:0] queue_data;
   wire                  queue_ready;
-  // the builder uses the ready flag only
-  /* verilator lint_off UNUSEDSIGNAL */
   wire [ITEM_FIFO_AW:0] item_level;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   lroc_fifo #(
       .WIDTH(ITEM_W),
@@ -514,57 +511,85 @@ module lroc_evb #(
   // ---------------------------------------------------------------------------
   // Region-format shortcut
   // ---------------------------------------------------------------------------
-  // The tree unit takes several cycles to pass an item. A region-format event
-  // whose header finds that unit empty therefore goes straight to the packer,
-  // which keeps the timing of the region format. Otherwise it follows the
-  // earlier events through the unit, so that the items keep their order.
+  // The tree unit takes five cycles to pass an item. A region-format event
+  // whose header is written while no event is routed through that unit goes
+  // straight from the item FIFO to the packer, which keeps the timing of the
+  // region format. Every other event goes through the unit, so that the items
+  // keep their order. The route is decided as the header is written and kept
+  // beside each queued item in flops, so the head's route does not wait for
+  // the queue's read data.
   localparam PAD_W = `LROC_PITEM_REC_W - REC_W;
   localparam FORMAT_BIT = REC_W - `LROC_HEADER_BITS;
-  localparam EVENTS_W = 3;
+  localparam EVENTS_W = 4;
 
-  reg  [         EVENTS_W-1:0] tree_events_reg;
-  reg                          direct_reg;
-  wire [`LROC_ITEM_KIND_W-1:0] queue_kind;
-  wire                         queue_header;
-  wire                         direct;
-  wire [`LROC_PITEM_REC_W-1:0] direct_rec;
-  wire                         tree_in_header;
-  wire                         tree_out_trailer;
-  wire                         pack_valid;
-  wire [    `LROC_PITEM_W-1:0] pack_data;
-  wire                         pack_ready;
+  integer                         slot;
+  reg     [  ITEM_FIFO_DEPTH-1:0] route_reg;
+  reg     [  ITEM_FIFO_DEPTH-1:0] route_next;
+  reg                             ev_direct_reg;
+  reg     [         EVENTS_W-1:0] via_events_reg;
+  wire                            item_push;
+  wire                            item_header;
+  wire                            item_direct;
+  wire    [       ITEM_FIFO_AW:0] route_slot;
+  wire                            queue_pop;
+  wire    [`LROC_ITEM_KIND_W-1:0] queue_kind;
+  wire                            direct;
+  wire    [`LROC_PITEM_REC_W-1:0] direct_rec;
+  wire                            tree_out_trailer;
+  wire                            pack_valid;
+  wire    [    `LROC_PITEM_W-1:0] pack_data;
+  wire                            pack_ready;
 
+  assign item_push = item_valid & item_ready;
+  assign item_header = (item_data[`LROC_ITEM_KIND] == `LROC_ITEM_HEADER);
+  assign item_direct = item_header ?
+      (~item_data[FORMAT_BIT] & (via_events_reg == {EVENTS_W{1'b0}})) : ev_direct_reg;
+  assign queue_pop = queue_valid & queue_ready;
+  assign route_slot = item_level - {{ITEM_FIFO_AW{1'b0}}, queue_pop};
+
+  // queued routes, head in bit 0
+  always @* begin
+    route_next = route_reg;
+    if (queue_pop) begin
+      route_next = {1'b0, route_reg[ITEM_FIFO_DEPTH-1:1]};
+    end
+    for (slot = 0; slot < ITEM_FIFO_DEPTH; slot = slot + 1) begin
+      if (item_push && (route_slot == slot[ITEM_FIFO_AW:0])) begin
+        route_next[slot] = item_direct;
+      end
+    end
+  end
+
+  assign direct = queue_valid & route_reg[0];
   assign queue_kind = queue_data[`LROC_ITEM_KIND];
-  assign queue_header = (queue_kind == `LROC_ITEM_HEADER);
-  assign direct = queue_valid & (queue_header ?
-      (~queue_data[FORMAT_BIT] & (tree_events_reg == {EVENTS_W{1'b0}})) : direct_reg);
   assign direct_rec = (queue_kind == `LROC_ITEM_HIT) ?
       {{PAD_W{1'b0}}, queue_data[`LROC_ITEM_REC]} : {queue_data[`LROC_ITEM_REC], {PAD_W{1'b0}}};
 
-  assign tree_in_valid = queue_valid & ~direct;
-  assign queue_ready = direct ? pack_ready : tree_in_ready;
+  assign tree_in_valid = queue_valid & ~route_reg[0];
+  assign queue_ready = route_reg[0] ? pack_ready : tree_in_ready;
   assign tree_out_ready = pack_ready & ~direct;
-  assign pack_valid = direct ? queue_valid : tree_out_valid;
-  assign pack_data = direct ?
+  assign pack_valid = direct | tree_out_valid;
+  assign pack_data = route_reg[0] ?
       {queue_kind, 1'b0, 1'b0, queue_data[`LROC_ITEM_LEN], direct_rec} : tree_out_data;
 
-  // events inside the tree unit, from header in to trailer out
-  assign tree_in_header = tree_in_valid & tree_in_ready & queue_header;
+  // events routed through the tree unit, from header written to trailer out
   assign tree_out_trailer = tree_out_valid & tree_out_ready &
       (tree_out_data[`LROC_PITEM_KIND] == `LROC_ITEM_TRAILER);
 
   always @(posedge clk_per) begin
     if (rst_per) begin
-      tree_events_reg <= {EVENTS_W{1'b0}};
-      direct_reg      <= 1'b0;
+      route_reg      <= {ITEM_FIFO_DEPTH{1'b0}};
+      ev_direct_reg  <= 1'b0;
+      via_events_reg <= {EVENTS_W{1'b0}};
     end else begin
-      if (tree_in_header && !tree_out_trailer) begin
-        tree_events_reg <= tree_events_reg + 1'b1;
-      end else if (tree_out_trailer && !tree_in_header) begin
-        tree_events_reg <= tree_events_reg - 1'b1;
+      route_reg <= route_next;
+      if (item_push && item_header) begin
+        ev_direct_reg <= item_direct;
       end
-      if (queue_valid && queue_ready && queue_header) begin
-        direct_reg <= direct;
+      if (item_push && item_header && !item_direct && !tree_out_trailer) begin
+        via_events_reg <= via_events_reg + 1'b1;
+      end else if (tree_out_trailer && !(item_push && item_header && !item_direct)) begin
+        via_events_reg <= via_events_reg - 1'b1;
       end
     end
   end
