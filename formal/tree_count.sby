@@ -1,0 +1,29 @@
+# =============================================================================
+# tree_count.sby : tree unit hits leave once, regions once per record
+# =============================================================================
+[options]
+mode prove
+depth 4
+
+[engines]
+smtbmc yices
+
+[script]
+read_slang -D FORMAL -I rtl rtl/lroc_evb_tree_enc.v rtl/lroc_evb_tree.v dv/checkers/lroc_evb_tree_chk.sv --top lroc_evb_tree
+prep -top lroc_evb_tree
+
+# Indexed part-selects give undefined bits past the end of a vector. No
+# reachable index reads them, so they are tied to zero.
+techmap t:$shiftx
+setundef -zero
+
+# this proof's assertions, with the balance, region flags and flush flag as helpers
+select -set keep c:*f_tree_event c:*f_tree_region c:*f_tree_balance c:*f_tree_map c:*f_tree_hold c:*f_tree_flush %u %u %u %u %u
+select -assert-count 6 @keep
+chformal -assert -remove t:$check t:$assert %u @keep %d
+
+[files]
+rtl/lroc_defs.vh ../rtl/lroc_defs.vh
+rtl/lroc_evb_tree_enc.v ../rtl/lroc_evb_tree_enc.v
+rtl/lroc_evb_tree.v ../rtl/lroc_evb_tree.v
+dv/checkers/lroc_evb_tree_chk.sv ../dv/checkers/lroc_evb_tree_chk.sv
