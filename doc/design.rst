@@ -210,6 +210,45 @@ an accumulator is not empty. The unit accepts one hit item per cycle except in c
 row's records leave, and it takes a row end, a header or a trailer only after every accumulator of
 the previous row has left.
 
+3.7 Tree unit
+-------------
+
+``lroc_evb_tree`` takes each builder item into a held-item register and works on it there. The held
+item is compared with the row key (core column and region row) and with the region flags of the
+accumulator of its window offset. A hit that joins the row is written into that accumulator in the
+same cycle, so one hit item is taken per cycle. Headers, trailers and the hits of region-format
+events go to the encoder pipeline (``lroc_evb_tree_enc``) behind any records, and a row-end item is
+dropped.
+
+A row end sets the flush flag. The accumulators that hold a region then enter the encoder one per
+cycle, lowest window offset first, and the held item waits until the last one has left. It is then
+handled again against empty accumulators, so a hit starts the next row and a trailer or header
+passes. A row end on ``col_empty`` is taken only in a cycle without a held item and without
+``s_item_valid``, and once started it sends every filled accumulator. The record type is chosen as an
+accumulator enters the encoder, from the column and row of the previous record, which the header
+clears.
+
+The encoder has four registered stages, listed below. Every stage holds its item until the next
+stage can take it, and the octet stage holds a record of more than 64 bits until both of its
+parts have left.
+
+=========== =======================================================================================
+Stage       Work done on the stage's registers
+=========== =======================================================================================
+Input       Prefix (type, address or row step, window offset) and its length, codes of the 8 pairs
+            and 4 quads of leaves, prefix counts of the map
+Quad        Codes of the 2 octets and the root, ToT slots selected by the prefix counts, positions
+            of the fields and record length
+Octet       Prefix, codes and ToT fields shifted into a 110-bit record, split at 64 bits
+Output      Packer item
+=========== =======================================================================================
+
+A node code is formed from the node's two halves and the codes of its children, which are shifted
+behind it by their lengths, so no stage searches the map. An item taken in cycle ``t`` is offered to
+the packer in cycle ``t + 5`` when nothing waits ahead of it. The records of a row leave from four
+cycles after the held item ended the row. A periphery reset clears the held item, the accumulators
+and the stage valid flags, and nothing is sent.
+
 4 Protocol models
 =================
 
@@ -299,6 +338,17 @@ checker requires the hit head to be offered while any of them is left and the ma
 Induction needs nine helper assertions, which tie the counts to the pointers, keep the captured read
 pointers between the read and write pointers, and keep each tracked word in its RAM slot until it
 reaches the head register.
+
+The tree-unit proof runs on ``lroc_evb_tree`` with its encoder at full size. The periphery reset is
+free, and every input is free after it, except that a hit item carries a fired pixel, as every hit
+word of a column does. The checker counts the hit items taken at the input, less the region-format
+hits and the regions of the records handed to the encoder, and asserts that the count is zero
+whenever a header or trailer is handed to the encoder (``f_tree_event``) and that no hit is written
+into a region that its accumulator already holds (``f_tree_region``). Four helpers close the
+induction: the count equals the regions held in the accumulators and the held hit, the region flags
+match the accumulated maps, a held hit has a fired pixel, and a flush runs only while an accumulator
+is filled. The proof stops at the encoder's input, and the simulators check the same counts at the
+unit's output, where the checker decodes every record.
 
 A proof may carry a helper assertion of its unit when induction needs one, and the helper is proved
 with it.
@@ -392,6 +442,10 @@ leave them reachable.
    ``f_hit_offer``, ``f_mk_order``,
    ``f_mk_count``, ``f_mk_offer``,
    ``f_mk_after``)
+10 Tree unit hits handed on once, no    tree_count     ``lroc_evb_tree``, full   smtbmc yices,    Proved (4 s)
+   region twice in a record                            size                      k-induction 4
+   (``f_tree_event``,
+   ``f_tree_region``, four helpers)
 -- Region cases reached                 region_reach   as 1                      smtbmc yices,    All 5 reached
                                                                                  cover 12
 -- Trigger-table cases reached          trig_reach     as 4                      smtbmc yices,    All 5 reached

@@ -1,5 +1,5 @@
 # =============================================================================
-# tree_count.sby : tree unit hits leave once, regions once per record
+# tree_count.sby : tree unit hands each hit on once, no region twice in a record
 # =============================================================================
 [options]
 mode prove
@@ -17,7 +17,7 @@ prep -top lroc_evb_tree
 techmap t:$shiftx
 setundef -zero
 
-# this proof's assertions, with the balance, region flags and flush flag as helpers
+# this proof's assertions and their four helpers
 select -set keep c:*f_tree_event c:*f_tree_region c:*f_tree_balance c:*f_tree_map c:*f_tree_hold c:*f_tree_flush %u %u %u %u %u
 select -assert-count 6 @keep
 chformal -assert -remove t:$check t:$assert %u @keep %d
