@@ -117,8 +117,9 @@ module lroc_evb_tree (
   wire                      end_marker;
   wire                      end_item;
   wire                      end_idle;
-  wire                      row_end;
+  wire                      held_end;
   wire                      flush_go;
+  wire                      hold_wait;
 
   genvar offset;
   generate
@@ -142,8 +143,12 @@ module lroc_evb_tree (
   assign end_marker = hold_row_end & any_filled;
   assign end_item = (hold_header | hold_trailer) & any_filled;
   assign end_idle = ~hold_valid_reg & ~s_item_valid & hdr_open & col_empty & any_filled;
-  assign row_end = end_other_row | end_repeat | end_marker | end_item | end_idle;
-  assign flush_go = flush_reg | row_end;
+  assign held_end = end_other_row | end_repeat | end_marker | end_item;
+  assign flush_go = flush_reg | held_end | end_idle;
+
+  // The idle cause occurs only with an empty input, so the held item's handling
+  // leaves it out and the input ready does not depend on s_item_valid.
+  assign hold_wait = flush_reg | held_end;
 
   // ---------------------------------------------------------------------------
   // Flush
@@ -189,10 +194,10 @@ module lroc_evb_tree (
   wire pass_hit;
   wire drop;
 
-  assign merge = tree_hit & ~flush_go;
-  assign pass = (hold_header | hold_trailer | (hold_hit & ~tree_reg)) & ~flush_go;
+  assign merge = tree_hit & ~hold_wait;
+  assign pass = (hold_header | hold_trailer | (hold_hit & ~tree_reg)) & ~hold_wait;
   assign pass_hit = hold_kind == `LROC_ITEM_HIT;
-  assign drop = hold_row_end & ~flush_go;
+  assign drop = hold_row_end & ~hold_wait;
   assign hold_take = merge | drop | (pass & enc_ready);
 
   // ---------------------------------------------------------------------------

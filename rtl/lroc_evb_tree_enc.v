@@ -39,7 +39,7 @@ module lroc_evb_tree_enc (
   localparam [PREFIX_LEN_W-1:0] DELTA_LEN = 2 + `LROC_DELTA_W;
   localparam [PREFIX_LEN_W-1:0] OFFSET_LEN = `LROC_OFFSET_W;
 
-  // code widths per subtree: 2, 4, 8 and 16 leaves
+  // code widths of the pair, quad and octet subtrees and of the root's own code
   localparam PAIR_W = 2;
   localparam QUAD_W = 6;
   localparam QUAD_LEN_W = 3;
