@@ -12,11 +12,6 @@ smtbmc yices
 read_slang -D FORMAL -I rtl rtl/lroc_evb_tree_enc.v rtl/lroc_evb_tree.v dv/checkers/lroc_evb_tree_chk.sv --top lroc_evb_tree
 prep -top lroc_evb_tree
 
-# Indexed part-selects give undefined bits past the end of a vector. No
-# reachable index reads them, so they are tied to zero.
-techmap t:$shiftx
-setundef -zero
-
 # this proof's assertions and their four helpers
 select -set keep c:*f_tree_event c:*f_tree_region c:*f_tree_balance c:*f_tree_map c:*f_tree_hold c:*f_tree_flush %u %u %u %u %u
 select -assert-count 6 @keep

@@ -20,7 +20,7 @@ module lroc_evb_tree (
   localparam REC_W = `LROC_ITEM_REC_W;
   localparam BODY_W = `LROC_PITEM_REC_W;
   localparam LEN_W = `LROC_PITEM_LEN_W;
-  localparam OFFSETS = 4;
+  localparam OFFSETS = 1 << `LROC_OFFSET_W;
   localparam LEAVES = `LROC_TREE_LEAVES;
   localparam RCOLS = `LROC_RCOLS;
   localparam PIX = `LROC_PIX_PER_REGION;
