@@ -58,34 +58,35 @@ class lroc_tree_rec;
   function bit same_as(lroc_tree_rec other);
     if (other.ccol != ccol || other.rrow != rrow || other.offset != offset) return 1'b0;
     if (other.leaves != leaves) return 1'b0;
-    for (int leaf = 0; leaf < 16; leaf++) if (leaves[leaf] && other.tot[leaf] != tot[leaf]) return 1'b0;
+    for (int leaf = 0; leaf < 16; leaf++)
+      if (leaves[leaf] && other.tot[leaf] != tot[leaf]) return 1'b0;
     return 1'b1;
   endfunction
 endclass
 
 class lroc_event_rec;
   // header
-  int          evcnt;
-  int          bcnt;
-  int          tag;
-  int          window;
-  bit    [5:0] hflags;
-  bit          tree;
+  int           evcnt;
+  int           bcnt;
+  int           tag;
+  int           window;
+  bit     [5:0] hflags;
+  bit           tree;
   // hits, and in the tree format the records that carried them
   lroc_hit_rec  hits[$];
   lroc_tree_rec trees[$];
   // trailer
-  bit          has_trailer;
-  int          t_tag;
-  int          t_bcnt;
-  int          hit_count;
-  bit    [2:0] tflags;
-  int          trunc_count;
+  bit           has_trailer;
+  int           t_tag;
+  int           t_bcnt;
+  int           hit_count;
+  bit     [2:0] tflags;
+  int           trunc_count;
   // block crossings, merged block of the header, record bits
-  int          first_block_crossing;
-  int          trailer_crossing;
-  int          header_block;
-  int          bits = 0;
+  int           first_block_crossing;
+  int           trailer_crossing;
+  int           header_block;
+  int           bits = 0;
 
   function string show_header();
     return $sformatf("ev%0d bc%0d tag%0d win%0d flags%b %s", evcnt, bcnt, tag, window, hflags,

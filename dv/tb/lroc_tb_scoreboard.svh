@@ -192,8 +192,8 @@ class lroc_scoreboard;
                                    got.tree ? "tree" : "region", !got.tree, from, last));
     if (format_seen && got.tree != format_prev &&
         !model.format_written(got.tree, format_prev_from, last))
-      lroc_report::error($sformatf("%s: %s format after an event in the other format, with no write between",
-                                   who, got.tree ? "tree" : "region"));
+      lroc_report::error($sformatf("%s: %s format after the other, with no write between", who,
+                                   got.tree ? "tree" : "region"));
     format_seen      = 1'b1;
     format_prev      = got.tree;
     format_prev_from = from;
@@ -347,9 +347,9 @@ class lroc_scoreboard;
               encoder.out[k].rrow == got.trees[first].rrow)
             want.push_back(encoder.out[k]);
         if (want.size() != i - first)
-          lroc_report::error($sformatf("%s: core column %0d region row %0d in %0d records, model %0d",
-                                       who, got.trees[first].ccol, got.trees[first].rrow,
-                                       i - first, want.size()));
+          lroc_report::error($sformatf("%s: column %0d row %0d in %0d records, model %0d", who,
+                                       got.trees[first].ccol, got.trees[first].rrow, i - first,
+                                       want.size()));
         else
           foreach (want[k])
             if (!got.trees[first+k].same_as(want[k]))

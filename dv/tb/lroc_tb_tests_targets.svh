@@ -46,7 +46,8 @@ virtual class lroc_target_test extends lroc_test;
     ready = env.setup(latency, window);
     if (lanes > 1) ready = lroc_env::max2(ready, env.write(`LROC_REG_LANES, lanes - 1, start) + 2);
     if (request_mode || tree_format)
-      ready = lroc_env::max2(ready, env.write(`LROC_REG_MODE, {tree_format, request_mode}, start) + 2);
+      ready = lroc_env::max2(ready,
+                             env.write(`LROC_REG_MODE, {tree_format, request_mode}, start) + 2);
     rng = new(env.sensor.rng.next());
     return ready;
   endfunction

@@ -226,7 +226,8 @@ class lroc_test_tree_cap extends lroc_tree_test;
     // region 1 at offset 0
     d = env.write(`LROC_REG_WINDOW, 3, t + 20);
     t = d + latency + 10;
-    for (int k = 0; k < 4; k++) row_hits(0, 30, (k % 2 == 0) ? 16'h0021 : 16'h0012, t - latency + k, 1);
+    for (int k = 0; k < 4; k++)
+      row_hits(0, 30, (k % 2 == 0) ? 16'h0021 : 16'h0012, t - latency + k, 1);
     env.trigger(t);
 
     // a cap of one, then exactly the cap
@@ -287,7 +288,8 @@ class lroc_test_tree_reset extends lroc_tree_test;
     h       = env.setup(latency, 4);
     h       = tree_format(h);
     t       = h + latency + 10;
-    for (int k = 0; k < 4; k++) row_hits(0, 0, (k % 2 == 0) ? 16'h3333 : 16'hCCCC, t - latency + k, 1);
+    for (int k = 0; k < 4; k++)
+      row_hits(0, 0, (k % 2 == 0) ? 16'h3333 : 16'hCCCC, t - latency + k, 1);
     row_hits(0, 9, 16'h00F0, t - latency + 1);
     row_hits(1, 4, 16'hFFFF, t - latency + 2);
     env.trigger(t);
@@ -517,7 +519,8 @@ class lroc_test_tree_format_write extends lroc_tree_test;
       trig = env.sb.kept_triggers[k];
       if (env.sb.kept_events[k].tree) tree++;
       foreach (writes[w])
-        if (writes[w] >= trig.drain_start - 2 && writes[w] <= env.sb.kept_events[k].trailer_crossing + 1)
+        if (writes[w] >= trig.drain_start - 2 &&
+            writes[w] <= env.sb.kept_events[k].trailer_crossing + 1)
           in_flight++;
     end
     $display("FIGURE format_writes=%0d events_in_flight=%0d tree_events=%0d region_events=%0d",
