@@ -50,6 +50,14 @@ class lroc_scoreboard;
   int        tree_events      = 0;
   int        tree_records     = 0;
   int        tree_split_rows  = 0;
+  // node codes by level (0 left only, 1 right only, 2 both) and other cases
+  int        tree_codes[4][3];
+  int        tree_one_pixel   = 0;
+  int        tree_sixteen     = 0;
+  int        tree_longest     = 0;
+  int        tree_offset_rows = 0;
+  int        tree_repeat_ends = 0;
+  int        tree_early_ends  = 0;
   lroc_tree_encoder encoder   = new;
 
   // received events and register values, kept for the target runs
@@ -259,6 +267,7 @@ class lroc_scoreboard;
         lroc_report::error({where, ": offset outside the window"});
       if (r.bits < `LROC_TREE_REC_MIN || r.bits > (r.abs_form ? `LROC_TREE_REC_MAX : 102))
         lroc_report::error({where, ": length out of range"});
+      tally(r);
       if (i == 0) continue;
       p = got.trees[i-1];
       if (r.ccol < p.ccol || (r.ccol == p.ccol && r.rrow < p.rrow))
@@ -279,6 +288,37 @@ class lroc_scoreboard;
     compare_late_rows(who, trig, got, exp);
   endfunction
 
+  function void tally(lroc_tree_rec r);
+    if ($countones(r.leaves) == 1) tree_one_pixel++;
+    if (r.leaves == 16'hFFFF) tree_sixteen++;
+    if (r.bits == `LROC_TREE_REC_MAX) tree_longest++;
+    for (int level = 0; level < 4; level++) begin
+      int size;
+      size = 16 >> level;
+      for (int first = 0; first < 16; first += size) begin
+        bit left;
+        bit right;
+        left  = |((r.leaves >> first) & ((1 << (size / 2)) - 1));
+        right = |((r.leaves >> (first + size / 2)) & ((1 << (size / 2)) - 1));
+        if (left || right) tree_codes[level][(left && right) ? 2 : int'(right)]++;
+      end
+    end
+  endfunction
+
+  function int tree_codes_seen();
+    int codes;
+    codes = 0;
+    foreach (tree_codes[level, code]) if (tree_codes[level][code] > 0) codes++;
+    return codes;
+  endfunction
+
+  function string tree_cover();
+    return $sformatf({"node_codes=%0d/12 one_pixel=%0d sixteen_pixels=%0d records_110=%0d ",
+                      "four_offset_rows=%0d repeat_row_ends=%0d early_row_ends=%0d"},
+                     tree_codes_seen(), tree_one_pixel, tree_sixteen, tree_longest,
+                     tree_offset_rows, tree_repeat_ends, tree_early_ends);
+  endfunction
+
   // Offsets ascend within the records of one row end, so a record whose
   // offset does not exceed the one before starts another row end. That row
   // end needs a repeated region (a region column in both records of one
@@ -290,6 +330,12 @@ class lroc_scoreboard;
       if (i == first || got.trees[i].offset <= got.trees[i-1].offset) starts.push_back(i);
     starts.push_back(last);
     if (starts.size() > 2) tree_split_rows++;
+    begin
+      bit [3:0] offsets;
+      offsets = 0;
+      for (int i = first; i < last; i++) offsets[got.trees[i].offset] = 1'b1;
+      if (offsets == 4'hF) tree_offset_rows++;
+    end
     for (int k = 0; k + 2 < starts.size(); k++) begin
       int    high;
       int    low;
@@ -312,6 +358,8 @@ class lroc_scoreboard;
       where = $sformatf("%s records %0d and %0d (core column %0d, region row %0d)", who,
                         starts[k+1] - 1, starts[k+1], got.trees[first].ccol,
                         got.trees[first].rrow);
+      if (repeated) tree_repeat_ends++;
+      else if (early) tree_early_ends++;
       if (!repeated && !early)
         lroc_report::error($sformatf(
             "%s: row split with no repeated region, after a record in block %0d (header in %0d)",

@@ -486,7 +486,20 @@ class lroc_test_selftest extends lroc_test;
 
     // the hand-made records, and records across a block boundary
     if (parser.events.size() >= 3) begin
-      int across;
+      lroc_model      model;
+      lroc_scoreboard sb;
+      int             across;
+      model = new(32);
+      sb    = new(model);
+      sb.tally(parser.events[0].trees[0]);
+      expect_eq("worked example root code 0", sb.tree_codes[0][0], 1);
+      expect_eq("worked example level 1 code 11", sb.tree_codes[1][2], 1);
+      expect_eq("worked example level 2 codes 0", sb.tree_codes[2][0], 2);
+      expect_eq("worked example level 3 code 0", sb.tree_codes[3][0], 1);
+      expect_eq("worked example level 3 code 10", sb.tree_codes[3][1], 1);
+      foreach (parser.events[e])
+        foreach (parser.events[e].trees[k]) sb.tally(parser.events[e].trees[k]);
+      expect_eq("tree: node codes by level", sb.tree_codes_seen(), 12);
       expect_eq("worked example as parsed", parser.events[0].trees[0].bits, 30);
       expect_eq("14-bit record as parsed", parser.events[1].trees[1].bits, 14);
       expect_eq("110-bit record as parsed", parser.events[2].trees[0].bits, 110);

@@ -48,6 +48,7 @@ virtual class lroc_tree_test extends lroc_error_test;
     $display("FIGURE tree_events=%0d tree_records=%0d split_rows=%0d events=%0d hits=%0d",
              env.sb.tree_events, env.sb.tree_records, env.sb.tree_split_rows,
              env.sb.events_checked, env.sb.hits_checked);
+    $display("FIGURE tree_cover %s", env.sb.tree_cover());
     if (env.sb.tree_events == 0) lroc_report::error("no event in the tree format");
   endfunction
 endclass
