@@ -19,6 +19,7 @@ package lroc_evb_model_pkg;
   localparam int REC_HIT = 1;
   localparam int REC_TRAILER = 2;
   localparam int REC_PAD = 3;
+  localparam int REC_TREE = 4;
 
   localparam int TF_TRUNC = 2;
   localparam int TF_MRESET = 1;
@@ -47,6 +48,9 @@ package lroc_evb_model_pkg;
     bit [3:0]  hmap;
     bit [1:0]  offset;
     bit [15:0] tots;
+    // tree record, ToT of leaf l in bits 4l+3:4l
+    bit [15:0] leaves;
+    bit [63:0] ltots;
     // trailer
     bit [9:0]  hits;
     bit [2:0]  tflags;
@@ -88,12 +92,41 @@ package lroc_evb_model_pkg;
           "%s hit col %0d row %0d drow %0d rcol %0d map %b offset %0d tot %h",
           r.delta ? "delta" : "absolute", r.ccol, r.rrow, r.drow, r.rcol, r.hmap, r.offset,
           r.tots);
+      REC_TREE:
+      return $sformatf(
+          "%s tree col %0d row %0d drow %0d offset %0d leaves %b tot %h",
+          r.delta ? "delta" : "absolute", r.ccol, r.rrow, r.drow, r.offset, r.leaves, r.ltots);
       REC_TRAILER:
       return $sformatf(
           "trailer tag %0d bcnt %h hits %0d flags %b truncated %0d", r.tag, r.bcnt, r.hits,
           r.tflags, r.tcount);
       default: return "padding";
     endcase
+  endfunction
+
+  // a tree record as the row checker takes it
+  function automatic lroc_tree_model_pkg::trec_t tree_rec(rec_t r);
+    lroc_tree_model_pkg::trec_t t = '{default: 0};
+    t.kind = lroc_tree_model_pkg::REC_TREE;
+    t.block = r.block;
+    t.pos = r.pos;
+    t.end_block = r.end_block;
+    t.end_pos = r.end_pos;
+    t.delta = r.delta;
+    t.ccol = r.ccol;
+    t.rrow = r.rrow;
+    t.drow = r.drow;
+    t.offset = r.offset;
+    t.leaves = r.leaves;
+    t.ltots = r.ltots;
+    return t;
+  endfunction
+
+  // region hits in a tree record
+  function automatic int tree_hits(rec_t r);
+    int n = 0;
+    for (int k = 0; k < 4; k++) if (r.leaves[4*k+:4] != 0) n++;
+    return n;
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -112,6 +145,8 @@ package lroc_evb_model_pkg;
     bit        tree;
     bit [31:0] plan     [MAX_COL][$];
     bit [31:0] written  [MAX_COL][$];
+    // first cycle the column showed no head after the read before each hit
+    int        read_gap [MAX_COL][$];
     int        dropped  [MAX_COL];
     int        extra_dropped[MAX_COL];
     bit [5:0]  mk_tag   [MAX_COL];
@@ -132,6 +167,13 @@ package lroc_evb_model_pkg;
     int        trl_end_pos;
     bit        trl_seen;
     rec_t      exp[$];
+    // tree format: hits sent in order, where each was read, records seen
+    lroc_tree_model_pkg::tree_rows rows;
+    int        row_col  [$];
+    int        row_idx  [$];
+    lroc_tree_model_pkg::trec_t obs[$];
+    int        hdr_last;
+    int        obs_hits;
 
     function new(int id);
       this.id = id;
@@ -156,6 +198,9 @@ package lroc_evb_model_pkg;
       trl_last_block = -1;
       trl_end_pos = -1;
       trl_seen = 1'b0;
+      hdr_last = -1;
+      obs_hits = 0;
+      rows = new();
     endfunction
 
     // a hit with random ToT codes, and random codes in the fields of pixels
@@ -236,6 +281,10 @@ package lroc_evb_model_pkg;
 
       sent = 0;
       discarded = 0;
+      rows = new();
+      rows.wide = window != 0;
+      row_col.delete();
+      row_idx.delete();
       for (int c = 0; c < n_col; c++) begin
         bit have_prev = 1'b0;
         int prev_row = 0;
@@ -245,6 +294,18 @@ package lroc_evb_model_pkg;
           if (sent >= cap) begin
             discarded++;
             continue;
+          end
+          if (tree) begin
+            lroc_tree_model_pkg::thit_t h;
+            h.ccol = c;
+            h.rrow = row;
+            h.rcol = w[24:23];
+            h.hmap = w[22:19];
+            h.offset = w[2:1];
+            h.tots = w[18:3];
+            rows.add(h, 1'b0);
+            row_col.push_back(c);
+            row_idx.push_back(i);
           end
           r = '{default: 0};
           r.kind = REC_HIT;
@@ -288,6 +349,7 @@ package lroc_evb_model_pkg;
     int    n_blocks;
     int    block_cycle[int];
     bit    in_event;
+    bit    tree;
     bit [1:0] window;
     bit [4:0] last_ccol;
     bit [6:0] last_rrow;
@@ -308,6 +370,7 @@ package lroc_evb_model_pkg;
       pos = 0;
       in_event = 1'b0;
       have_hit = 1'b0;
+      tree = 1'b0;
       window = 2'd0;
     endfunction
 
@@ -349,6 +412,22 @@ package lroc_evb_model_pkg;
       return base + (window != 0 ? 2 : 0) + 4 * $countones(peek(map_at, 4));
     endfunction
 
+    // length of the tree record at the front, or 0 when more bits are needed
+    function int tree_length();
+      bit [lroc_tree_model_pkg::CODE_MAX-1:0] code;
+      bit [15:0] leaves;
+      int head = (peek(0, 2) == 2'b01 ? 6 : 14) + (window != 0 ? 2 : 0);
+      int avail = bits.size() - head;
+      int code_len;
+      if (avail <= 0) return 0;
+      code = '0;
+      for (int i = 0; i < lroc_tree_model_pkg::CODE_MAX && i < avail; i++)
+        code[lroc_tree_model_pkg::CODE_MAX-1-i] = bits[head+i];
+      code_len = lroc_tree_model_pkg::tree_uncode(code, avail, leaves);
+      if (code_len < 0) return 0;
+      return head + code_len + 4 * $countones(leaves);
+    endfunction
+
     function void parse();
       forever begin
         rec_t r;
@@ -365,10 +444,11 @@ package lroc_evb_model_pkg;
         r.pos = pos;
         case (peek(0, 2))
           2'b11: len = HEADER_BITS;
-          2'b10: len = bits.size() < 20 ? 20 : hit_length(16, 20);
-          2'b01: len = bits.size() < 12 ? 12 : hit_length(8, 12);
+          2'b10: len = tree ? tree_length() : bits.size() < 20 ? 20 : hit_length(16, 20);
+          2'b01: len = tree ? tree_length() : bits.size() < 12 ? 12 : hit_length(8, 12);
           default: len = peek(2, 2) != 2'b01 ? 0 : bits.size() < 35 ? 35 : peek(32, 1) ? 51 : 35;
         endcase
+        if (len == 0 && peek(0, 2) != 2'b00) return;
         if (len > bits.size()) return;
 
         casez (4'(peek(0, 4)))
@@ -385,9 +465,10 @@ package lroc_evb_model_pkg;
             in_event = 1'b1;
             have_hit = 1'b0;
             window = r.window;
+            tree = r.tree;
           end
           4'b10??, 4'b01??: begin
-            r.kind = REC_HIT;
+            r.kind = tree ? REC_TREE : REC_HIT;
             r.delta = take(2) == 2'b01;
             if (r.delta) begin
               r.drow = take(4);
@@ -398,10 +479,22 @@ package lroc_evb_model_pkg;
               r.ccol = take(5);
               r.rrow = take(7);
             end
-            r.rcol = take(2);
-            r.hmap = take(4);
-            if (window != 0) r.offset = take(2);
-            for (int b = 0; b < 4; b++) if (r.hmap[b]) r.tots[4*b+:4] = take(4);
+            if (tree) begin
+              bit [lroc_tree_model_pkg::CODE_MAX-1:0] code;
+              int code_len;
+              if (window != 0) r.offset = take(2);
+              code = '0;
+              for (int i = 0; i < lroc_tree_model_pkg::CODE_MAX && i < bits.size(); i++)
+                code[lroc_tree_model_pkg::CODE_MAX-1-i] = bits[i];
+              code_len = lroc_tree_model_pkg::tree_uncode(code, bits.size(), r.leaves);
+              void'(take(code_len));
+              for (int l = 0; l < 16; l++) if (r.leaves[l]) r.ltots[4*l+:4] = take(4);
+            end else begin
+              r.rcol = take(2);
+              r.hmap = take(4);
+              if (window != 0) r.offset = take(2);
+              for (int b = 0; b < 4; b++) if (r.hmap[b]) r.tots[4*b+:4] = take(4);
+            end
             if (!in_event) errs.push_back($sformatf("block %0d: hit outside an event", blk));
             last_ccol = r.ccol;
             last_rrow = r.rrow;

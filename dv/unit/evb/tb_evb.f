@@ -15,5 +15,6 @@ dv/checkers/lroc_evb_chk.sv
 
 // testbench
 +incdir+dv/unit/evb
+dv/unit/tree/lroc_tree_model.sv
 dv/unit/evb/lroc_evb_model.sv
 dv/unit/evb/tb_evb.sv

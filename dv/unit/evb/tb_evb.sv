@@ -109,11 +109,13 @@ module tb_evb #(
   int          set_cap;
   int          set_hold;
   bit          set_tree;
+  int          flip_permille;
 
   // end-of-column FIFOs
   item_t       hitq            [N_COL][$];
   item_t       mkq             [N_COL][$];
   int          gap_until       [N_COL];
+  int          first_empty     [N_COL];
   int          fifo_hold_until;
 
   // events
@@ -167,6 +169,8 @@ module tb_evb #(
   int          n_hits_sent;
   int          n_events_done;
   int          n_closed;
+  int          n_tree_events;
+  int          n_tree_splits;
 
   // ---------------------------------------------------------------------------
   // Reporting
@@ -322,6 +326,7 @@ module tb_evb #(
       for (int c = 0; c < MAX_COL; c++) begin
         redo[i].plan[c].delete();
         redo[i].written[c].delete();
+        redo[i].read_gap[c].delete();
         redo[i].dropped[c] = 0;
         redo[i].extra_dropped[c] = 0;
         redo[i].mk_done[c] = 1'b0;
@@ -394,6 +399,83 @@ module tb_evb #(
     return "";
   endfunction
 
+  // The rows of a tree-format event are checked once its trailer is seen. A
+  // row may end early where its column showed no head after the read of the
+  // hit before, while the header's block had not left.
+  function automatic void tree_check(evb_event ev);
+    int hdr_cycle = dec.block_cycle.exists(ev.hdr_last) ? dec.block_cycle[ev.hdr_last] : -1;
+    int sent;
+    for (int i = 0; i < ev.rows.hits.size(); i++) begin
+      int c = ev.row_col[i];
+      int j = ev.row_idx[i];
+      int empty_at = j < ev.read_gap[c].size() ? ev.read_gap[c][j] : -1;
+      ev.rows.allowed[i] = empty_at >= 0 && empty_at < hdr_cycle;
+    end
+    ev.rows.errs.delete();
+    ev.rows.splits = 0;
+    ev.rows.records = 0;
+    sent = ev.rows.check(ev.obs, ev.hdr_block, ev.hdr_last, ev.closed);
+    foreach (ev.rows.errs[i]) fail($sformatf("event %0d: %s", ev.id, ev.rows.errs[i]));
+    n_tree_splits += ev.rows.splits;
+    n_tree_events++;
+    if (ev.closed && ev.hits_read <= ev.cap)
+      hand(ev.obs_hits == ev.hits_read, $sformatf(
+           "closed tree-format event %0d: %0d hits sent of %0d taken from the columns", ev.id,
+           ev.obs_hits, ev.hits_read));
+  endfunction
+
+  function automatic void sb_tree(evb_event ev, rec_t seen);
+    rec_t want;
+    string why;
+    case (seen.kind)
+      REC_HEADER: begin
+        want = ev.exp[0];
+        why = rec_diff(seen, want);
+        if (why != "")
+          fail($sformatf("event %0d header (block %0d bit %0d): %s differs\n  seen     %s\n  expected %s",
+                         ev.id, seen.block, seen.pos, why, rec_str(seen), rec_str(want)));
+        sb_in_event = 1'b1;
+        ev.hdr_block = seen.block;
+        ev.hdr_pos = seen.pos;
+        ev.hdr_last = seen.end_pos == 0 ? seen.end_block - 1 : seen.end_block;
+        ev.obs.delete();
+        ev.obs_hits = 0;
+      end
+      REC_TREE: begin
+        if (!sb_in_event) fail($sformatf("event %0d: %s before the header", ev.id, rec_str(seen)));
+        ev.obs.push_back(tree_rec(seen));
+        ev.obs_hits += tree_hits(seen);
+        n_hits_sent += tree_hits(seen);
+      end
+      REC_TRAILER: begin
+        if (!sb_in_event) fail($sformatf("event %0d: trailer before the header", ev.id));
+        tree_check(ev);
+        want = ev.exp[ev.exp.size()-1];
+        if (ev.closed) begin
+          want.hits = ev.obs_hits;
+          want.tflags[TF_TRUNC] = seen.tflags[TF_TRUNC];
+          want.tcount = seen.tcount;
+          $display("closed event %0d: %0d hits sent in %0d tree records, trailer flags %b, truncated count %0d",
+                   ev.id, want.hits, ev.obs.size(), seen.tflags, seen.tcount);
+        end
+        why = rec_diff(seen, want);
+        if (why != "")
+          fail($sformatf("event %0d trailer (block %0d bit %0d): %s differs\n  seen     %s\n  expected %s",
+                         ev.id, seen.block, seen.pos, why, rec_str(seen), rec_str(want)));
+        if (seen.tflags[TF_TRUNC]) n_trunc_trailers++;
+        ev.trl_last_block = seen.end_pos == 0 ? seen.end_block - 1 : seen.end_block;
+        ev.trl_end_pos = seen.end_pos == 0 ? BLOCK_BITS : seen.end_pos;
+        ev.trl_seen = 1'b1;
+        sb_in_event = 1'b0;
+        sb_idx = 0;
+        void'(sb_q.pop_front());
+      end
+      default:
+      fail($sformatf("event %0d (block %0d bit %0d): %s in a tree-format event", ev.id, seen.block,
+                     seen.pos, rec_str(seen)));
+    endcase
+  endfunction
+
   function automatic void sb_match();
     while (dec.errs.size() > 0) fail({"stream: ", dec.errs.pop_front()});
     while (dec.recs.size() > 0) begin
@@ -416,6 +498,10 @@ module tb_evb #(
       ev = sb_q[0];
       if (!ev.finalized) return;
       void'(dec.recs.pop_front());
+      if (ev.tree) begin
+        sb_tree(ev, seen);
+        continue;
+      end
 
       // A closed event sends any leading part of its hits, and its trailer
       // counts what was sent.
@@ -549,6 +635,7 @@ module tb_evb #(
     s_ev_close = close_now;
     cfg_hit_cap = set_cap;
     cfg_pack_hold = set_hold;
+    if (flip_permille > 0 && $urandom_range(0, 999) < flip_permille) set_tree = !set_tree;
     cfg_tree_format = set_tree;
 
     // descriptor, held once offered
@@ -568,6 +655,7 @@ module tb_evb #(
       s_hit_data[c*32+:32] = hv ? hitq[c][0].word : 32'($urandom);
       s_mk_valid[c] = mv;
       s_mk_data[c*32+:32] = mv ? mkq[c][0].word : 32'($urandom);
+      if (building != null && !hv && !mv && first_empty[c] < 0) first_empty[c] = cycle;
     end
 
     // downstream readiness
@@ -624,6 +712,7 @@ module tb_evb #(
       building.accept_cycle = cycle;
       building.cap = set_cap;
       building.tree = cfg_tree_format;
+      for (int c = 0; c < n_col; c++) first_empty[c] = -1;
       if (building.finalized) building.predict(N_COL);
       sb_q.push_back(building);
       if (trace) $display("trace %0d: event %0d taken in phase %0d", now, building.id, phase);
@@ -635,7 +724,11 @@ module tb_evb #(
         if (building == null || it.ev_id != building.id)
           fail($sformatf("column %0d hit of event %0d taken while building event %0d", c, it.ev_id,
                          building == null ? -1 : building.id));
-        else building.hits_read++;
+        else begin
+          building.hits_read++;
+          building.read_gap[c].push_back(first_empty[c]);
+        end
+        first_empty[c] = -1;
         if ($urandom_range(0, 99) < gap_pct) gap_until[c] = cycle + 1;
       end
       if (s_mk_valid[c] && s_mk_ready[c]) begin
@@ -743,9 +836,9 @@ module tb_evb #(
          "marker_err high in %0d cycles for %0d markers with a wrong tag", n_merr_pulses,
          n_wrong_markers));
     $display(
-        "%s: %0d crossings, %0d hand checks, %0d events built, %0d closed, %0d hits sent, %0d blocks, %0d paddings, %0d truncated",
+        "%s: %0d crossings, %0d hand checks, %0d events built, %0d closed, %0d hits sent, %0d blocks, %0d paddings, %0d truncated, %0d in tree format with %0d early row ends",
         test_name, now, hand_checks, n_events_done, n_closed, n_hits_sent, dec.n_blocks, n_pads,
-        n_trunc_trailers);
+        n_trunc_trailers, n_tree_events, n_tree_splits);
     if (errors == 0 && n_events_done > 0) $display("TEST PASSED");
     else begin
       $display("%0d mismatches", errors);
@@ -795,6 +888,7 @@ module tb_evb #(
     set_cap = 1023;
     set_hold = 20;
     set_tree = 1'b0;
+    flip_permille = 0;
     ready_pct = 100;
     stall_permille = 0;
     stall_max = 1;
@@ -815,7 +909,12 @@ module tb_evb #(
     n_hits_sent = 0;
     n_events_done = 0;
     n_closed = 0;
-    for (int c = 0; c < n_col; c++) gap_until[c] = -1;
+    n_tree_events = 0;
+    n_tree_splits = 0;
+    for (int c = 0; c < n_col; c++) begin
+      gap_until[c] = -1;
+      first_empty[c] = -1;
+    end
 
     // reset from time zero, since registers start at random values
     rst_per = 1'b1;
@@ -853,6 +952,10 @@ module tb_evb #(
       "mreset_trailer": test_mreset_trailer();
       "reset_periph":   test_reset_periph();
       "random":         test_random(events);
+      "tree_format":    test_tree_format();
+      "tree_cap":       test_tree_cap();
+      "tree_mreset":    test_tree_mreset();
+      "tree_col_empty": test_tree_col_empty();
       default:          fail({"unknown test ", test_name});
     endcase
     finish_test();

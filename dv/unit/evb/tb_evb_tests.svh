@@ -520,10 +520,12 @@
     arrive_pct = $urandom_range(2, 40);
     mreset_per = $test$plusargs("mreset") ? $urandom_range(300, 1500) : 0;
     periph_per = $test$plusargs("periph") ? $urandom_range(500, 2000) : 0;
+    set_tree = $test$plusargs("tree");
+    flip_permille = $test$plusargs("mixed") ? $urandom_range(1, 20) : 0;
     $display(
-        "random: ready %0d%%, stalls %0d/1000 up to %0d, head gaps %0d%%, grants %0d%%, offer delay 0..%0d, big %0d%%, columns %0d%%, arrivals %0d%%, matrix resets 1/%0d, periphery resets 1/%0d",
+        "random: ready %0d%%, stalls %0d/1000 up to %0d, head gaps %0d%%, grants %0d%%, offer delay 0..%0d, big %0d%%, columns %0d%%, arrivals %0d%%, matrix resets 1/%0d, periphery resets 1/%0d, tree format %0d, format flips %0d/1000",
         ready_pct, stall_permille, stall_max, gap_pct, grant_pct, offer_delay_max, big_pct,
-        col_pct, arrive_pct, mreset_per, periph_per);
+        col_pct, arrive_pct, mreset_per, periph_per, set_tree, flip_permille);
 
     while (made < events) begin
       // settings change only while the builder is idle
@@ -550,4 +552,140 @@
       end
     end
     settle();
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Tree format
+  // ---------------------------------------------------------------------------
+  // The format input changes between events, right after an event is taken
+  // and at random while events wait, and each event keeps the format it had
+  // when it was taken.
+  task automatic test_tree_format();
+    evb_event evq[$];
+    for (int k = 0; k < 12; k++) begin
+      evb_event ev = new_event(k % 4);
+      ev.fill_column(k % n_col, 6);
+      if (n_col > 1) ev.fill_column((k + 1) % n_col, 3);
+      queue_event(ev);
+      evq.push_back(ev);
+    end
+    foreach (evq[k]) begin
+      for (int j = 0; j < 3000 && building != evq[k] && evq[k].done_cycle < 0; j++) cyc();
+      set_tree = !set_tree;
+    end
+    settle();
+    foreach (evq[k])
+      hand(evq[k].tree == k[0], $sformatf("event %0d taken in %s format", evq[k].id,
+                                          evq[k].tree ? "tree" : "region"));
+
+    // changes at random, also in the cycle an event is taken
+    offer_delay_max = 12;
+    flip_permille = 150;
+    for (int k = 0; k < 40; k++) begin
+      evb_event ev = new_event($urandom_range(0, 3));
+      for (int c = 0; c < n_col; c++) if ($urandom_range(0, 3) == 0) ev.fill_column(c, $urandom_range(1, 5));
+      queue_event(ev);
+      crossings($urandom_range(0, 3));
+    end
+    settle();
+    flip_permille = 0;
+  endtask
+
+  // A hit cap that falls inside a row: the row leaves with the hits taken
+  // before the cap.
+  task automatic test_tree_cap();
+    evb_event ev;
+    set_tree = 1'b1;
+    for (int cap = 1; cap <= 9; cap++) begin
+      set_cap_idle(cap);
+      ev = new_event(cap % 4);
+      for (int r = 0; r < 3; r++) for (int rc = 0; rc < 4; rc++) ev.add_hit(0, 20 + r, rc, rand_map());
+      if (n_col > 1) ev.fill_column(n_col - 1, 4);
+      run_one(ev);
+      settle();
+      hand(ev.obs_hits == cap, $sformatf("cap %0d: %0d hits sent", cap, ev.obs_hits));
+    end
+
+    // the cap in a row of several offsets, with the columns still draining
+    grant_pct = 40;
+    for (int cap = 2; cap <= 12; cap += 5) begin
+      set_cap_idle(cap);
+      ev = new_event(3);
+      for (int c = 0; c < n_col; c++) for (int r = 0; r < 4; r++) for (int rc = 0; rc < 4; rc++) ev.add_hit(c, 2 * r, rc, rand_map(), (r + rc) % 4);
+      run_one(ev);
+      settle();
+    end
+    grant_pct = 100;
+    set_cap_idle(1023);
+  endtask
+
+  // A matrix reset that closes a tree-format event in the middle of a row:
+  // the hits taken leave before the trailer and count as sent.
+  task automatic test_tree_mreset();
+    set_tree = 1'b1;
+    grant_pct = 50;
+    for (int round = 0; round < 6; round++) begin
+      evb_event a = new_event(round % 4);
+      evb_event b = new_event();
+      int stop = 9 + 4 * round;
+      for (int c = 0; c < n_col; c++) for (int r = 0; r < 8; r++) for (int rc = 0; rc < 4; rc++) a.add_hit(c, 3 * r, rc, rand_map(), rc % (round % 4 + 1));
+      b.fill_column(0, 3);
+      queue_event(a);
+      queue_event(b);
+      for (int k = 0; k < 30000 && !(building == a && a.hits_read >= stop && a.hits_read % 4 != 0); k++)
+        cyc();
+      hand(building == a && a.hits_read % 4 != 0, "stimulus: closed in the middle of a row");
+      mreset_len = 2;
+      mreset_cycle = cycle + 1;
+      cycles(2);
+      hand(close_ev == a && a.closed, "stimulus: event closed by the matrix reset");
+      settle();
+      $display("round %0d: closed after %0d hits taken, %0d sent", round, a.hits_read, a.obs_hits);
+    end
+    grant_pct = 100;
+  endtask
+
+  // Columns that run empty while the header's block is open: rows may end
+  // early then, and only then.
+  task automatic test_tree_col_empty();
+    evb_event ev;
+    set_tree = 1'b1;
+
+    // one grant per crossing, so the column is empty between the hits of a row
+    for (int w = 0; w < 4; w++) begin
+      ev = new_event(w);
+      for (int r = 0; r < 12; r++) for (int rc = 0; rc < 4; rc++) ev.add_hit(0, r, rc, rand_map());
+      run_one(ev);
+      settle();
+      hand(ev.rows.splits > 0, $sformatf("window %0d: %0d early row ends in a column drained a hit per crossing",
+                                        w + 1, ev.rows.splits));
+    end
+
+    // a full first column closes the header's block, then a slow column
+    if (n_col > 1) begin
+      offer_delay_min = 40;
+      offer_delay_max = 40;
+      ev = new_event();
+      for (int r = 0; r < 10; r++) ev.add_hit(0, r, 0, 4'b1111);
+      for (int r = 0; r < 10; r++) for (int rc = 0; rc < 4; rc++) ev.add_hit(n_col - 1, 50 + r, rc, rand_map());
+      grant_pct = 30;
+      run_one(ev);
+      settle();
+      offer_delay_min = 0;
+      offer_delay_max = 0;
+    end
+
+    // heads that come and go, and backpressure
+    grant_pct = 60;
+    gap_pct = 60;
+    ready_pct = 40;
+    for (int k = 0; k < 30; k++) begin
+      ev = new_event($urandom_range(0, 3));
+      for (int c = 0; c < n_col; c++) if ($urandom_range(0, 2) == 0) ev.fill_column(c, $urandom_range(1, 12), 40);
+      queue_event(ev);
+    end
+    settle();
+    grant_pct = 100;
+    gap_pct = 0;
+    ready_pct = 100;
   endtask
