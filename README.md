@@ -59,7 +59,7 @@ sees the registers through `sw/lroc_regs.h`.
 | `rtl/` | RTL, the shared header `lroc_defs.vh`, file lists `lroc_chip.f` (32 columns) and `lroc_layout.f` (2 columns), lint waivers |
 | `rtl/lib/` | wrappers for synchronizers, arrays, FIFOs and voted registers |
 | `dv/tb/` | top-level testbench: clock model, controller, sensor model, lane receiver, reference model, scoreboard and tests, with file lists for the checkers |
-| `dv/unit/` | testbenches of the region, of the core column with its end-of-column FIFO, of the trigger table, of the event builder and of the monitoring unit |
+| `dv/unit/` | testbenches of the region, of the core column with its end-of-column FIFO, of the trigger table, of the event builder, of the tree-record unit with the packer and of the monitoring unit |
 | `dv/checkers/` | bound assertion checkers |
 | `dv/mutants/` | drawn RTL faults, the script that runs them and the equivalence proofs of three rows |
 | `dv/coverage/` | the reader of the test runs' coverage data and its exclusions |
