@@ -124,6 +124,14 @@ module tb_tree;
   bit          mon_tree;
   int          n_hdr_taken;
   int          n_rec_items;
+  int          n_rec_parts;
+  int          n_hit_stalls;
+
+  // offers held from the cycle before
+  bit          item_held;
+  bit [`LROC_PITEM_W-1:0] item_held_data;
+  bit          block_held;
+  bit [`LROC_BLOCK_W-1:0] block_held_data;
 
   // scoreboard
   tree_decoder dec;
@@ -329,6 +337,7 @@ module tb_tree;
           fail($sformatf("first part of a record of %0d bits", len));
         end
         if (!more) n_rec_items++;
+        n_rec_parts++;
       end
     endcase
     mon_more = more;
@@ -443,9 +452,21 @@ module tb_tree;
     rst_prev = in_rst;
     if (rst_start_now) begin
       dec.restart();
+      item_held = 1'b0;
+      block_held = 1'b0;
       return;
     end
     if (in_rst) return;
+
+    // an offer stays, unchanged, until it is taken
+    if (item_held && !(pack_item_valid && pack_item_data == item_held_data))
+      fail("packer item withdrawn or changed before it was taken");
+    if (block_held && !(m_block_valid && m_block_data == block_held_data))
+      fail("block withdrawn or changed before it was taken");
+    item_held = pack_item_valid && !pack_item_ready;
+    item_held_data = pack_item_data;
+    block_held = m_block_valid && !m_block_ready;
+    block_held_data = m_block_data;
 
     // Once the block of the last header taken has left, that block is closed.
     if (hdr_open && n_hdr_taken == n_hdr_seen)
@@ -457,6 +478,10 @@ module tb_tree;
     if (cond && row_open && m_block_ready) cond_run++;
     else cond_run = 0;
     if (cond_run >= MUST_CYCLES) must_seen = 1'b1;
+
+    if (s_item_valid && !s_item_ready && send_q[0].tree &&
+        s_item_data[`LROC_ITEM_KIND] == ITEM_HIT)
+      n_hit_stalls++;
 
     if (s_item_valid && s_item_ready) begin
       tree_event ev = send_q[0];
@@ -607,6 +632,8 @@ module tb_tree;
     mon_tree = 1'b0;
     n_hdr_taken = 0;
     n_rec_items = 0;
+    n_rec_parts = 0;
+    n_hit_stalls = 0;
     sb_in_event = 1'b0;
     n_hdr_seen = 0;
     n_done = 0;
@@ -618,6 +645,8 @@ module tb_tree;
     rst_prev = 1'b0;
     rst_start_now = 1'b0;
     rst_req = 1'b0;
+    item_held = 1'b0;
+    block_held = 1'b0;
 
     // reset from time zero, since registers start at random values
     rst_per = 1'b1;

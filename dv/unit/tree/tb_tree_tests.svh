@@ -73,6 +73,13 @@
     settle();
     hand(n_records == 65535, $sformatf("%0d records for 65535 maps", n_records));
     hand(n_splits == 0, $sformatf("%0d early row ends with the columns never empty", n_splits));
+
+    // A hit waits only while records leave, give or take a few cycles an event.
+    $display("all_maps: hits waited %0d cycles, %0d record items handed over", n_hit_stalls,
+             n_rec_parts);
+    hand(n_hit_stalls <= 2 * n_rec_parts + 16 * made, $sformatf(
+         "hits waited %0d cycles for %0d record items in %0d events", n_hit_stalls, n_rec_parts,
+         made));
   endtask
 
   // The shortest and longest records, and a record of exactly one block.
