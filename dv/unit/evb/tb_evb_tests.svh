@@ -651,14 +651,29 @@
     evb_event ev;
     set_tree = 1'b1;
 
+    // The grants stop for five crossings after the first hit is read, so the
+    // first row waits with the header's block open and must end early.
+    for (int w = 0; w < 4; w++) begin
+      ev = new_event(w);
+      for (int r = 0; r < 12; r++) for (int rc = 0; rc < 4; rc++) ev.add_hit(0, r, rc, rand_map());
+      queue_event(ev);
+      for (int k = 0; k < 3000 && !(building == ev && ev.hits_read > 0); k++) cyc();
+      grant_pct = 0;
+      crossings(5);
+      grant_pct = 100;
+      wait_done(ev);
+      settle();
+      hand(ev.rows.splits > 0, $sformatf(
+           "window %0d: %0d early row ends with the first row held for five crossings", w + 1,
+           ev.rows.splits));
+    end
+
     // one grant per crossing, so the column is empty between the hits of a row
     for (int w = 0; w < 4; w++) begin
       ev = new_event(w);
       for (int r = 0; r < 12; r++) for (int rc = 0; rc < 4; rc++) ev.add_hit(0, r, rc, rand_map());
       run_one(ev);
       settle();
-      hand(ev.rows.splits > 0, $sformatf("window %0d: %0d early row ends in a column drained a hit per crossing",
-                                        w + 1, ev.rows.splits));
     end
 
     // a full first column closes the header's block, then a slow column

@@ -566,9 +566,9 @@ package lroc_tree_model_pkg;
         if (q == p) begin
           row_records(p, last);
           fail($sformatf(
-               "record %0d: %s does not match the row from hit %0d (%s), which gives %0d records, first %s",
-               r, rec_str(recs[r]), p, hit_str(hits[p]), want.size(),
-               want.size() > 0 ? rec_str(want[0]) : "none"));
+               "record %0d: %s does not match the row from hit %0d (%s), which gives %0d records, the first of col %0d row %0d offset %0d leaves %b tot %h",
+               r, rec_str(recs[r]), p, hit_str(hits[p]), want.size(), want[0].ccol,
+               want[0].rrow, want[0].offset, want[0].leaves, want[0].ltots));
           return p;
         end
 
