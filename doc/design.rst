@@ -150,7 +150,8 @@ descriptor (event count, bunch count, tag, effective window, header flags) with 
 The builder answers with ``ev_done`` when the trailer is written into the block stream, and with
 ``cap_drop`` when the hit cap is reached. The table answers a matrix reset with ``ev_close`` (close the
 event being built at once) and holds ``ev_mreset`` high for an event that was in the table during a
-matrix reset.
+matrix reset. The builder takes ``cfg_tree_format`` (``MODE`` bit 1) in the cycle in which it takes
+the descriptor, writes it into the header's format flag and keeps it for the event.
 
 3.5 Configuration and monitoring
 --------------------------------
@@ -184,12 +185,27 @@ Kind     Name        Record
                      when the two fall in one cycle. Length 0.
 ======== =========== ==================================================================================
 
+In a tree-format event the walk ends a core column only in a cycle in which the item FIFO has room,
+so every column end writes its row end. The cap's row end is written in the first cycle in which the
+sent count equals the cap, or the walk stops until the FIFO has room for it. Columns passed by the
+empty-column scan hold no hit and write no row end. An event closed by a matrix reset writes no
+further row end, since its trailer ends the row. Region-format events write no row end, and their
+walk is the same as in release 1.0.
+
 A packer item is 74 bits: kind (73:72), a continuation flag (71), length (70:64) and record (63:0).
 Hit items of region-format events pass unchanged, with the builder item's record in 50:0, and the
 packer codes them as region records (interface section 6.3). Headers and trailers pass left-aligned
-in 63:0. Kind 3 carries a tree record, left-aligned, 1 to 64 bits long. A tree record of more than 64
-bits is handed over as two items, and the first has the continuation flag set. The packer places the
-second part right behind the first, even where fewer than four bits of the block remain.
+in 63:0. Kind 3 carries a tree record, left-aligned, 1 to 64 bits long. Record bits past the length
+must be zero. A tree record of more than 64 bits is handed over as two items, and the first has the
+continuation flag set. The packer places the second part right behind the first, even where fewer
+than four bits of the block remain, and applies the four-bit rule of interface section 6.1 only where
+a record starts.
+
+The packer takes one item per cycle and writes at most one block per cycle into its block FIFO. A
+part starts at bit 63 of the block at the latest and is at most 64 bits long, so it ends in the next
+block at the latest. ``hdr_open`` rises in the cycle after the packer takes a header item. It falls in
+the cycle after the block that holds the header's last bit is written into the block FIFO, so a header
+that crosses a block boundary keeps it high until the second block is written.
 
 ``lroc_evb_tree`` has the ports below besides the two item streams (``s_item_*`` from the item FIFO,
 ``m_item_*`` to the packer) and ``clk_per`` and ``rst_per``.
@@ -199,8 +215,8 @@ Port          Dir   Function
 ============= ===== ====================================================================================
 ``col_empty`` in    The column walk is in an event and its current core column presents neither a hit
                     word nor an end marker
-``hdr_open``  in    From the packer: the block that holds the last header taken has not been written
-                    into the block FIFO yet
+``hdr_open``  in    From the packer: the block that holds the last bit of the last header taken has
+                    not been written into the block FIFO yet
 ============= ===== ====================================================================================
 
 In a region-format event the unit forwards every item, one per cycle. In a tree-format event it
@@ -209,6 +225,53 @@ on ``col_empty`` is taken only while ``hdr_open`` is high, the unit holds no ite
 an accumulator is not empty. The unit accepts one hit item per cycle except in cycles in which a
 row's records leave, and it takes a row end, a header or a trailer only after every accumulator of
 the previous row has left.
+
+An item takes five cycles through ``lroc_evb_tree``. ``lroc_evb`` counts the events routed through
+the unit, from the header written into the item FIFO to the trailer leaving the unit. A region-format
+event whose header is written while that count is zero goes from the item FIFO straight to the
+packer, and reaches it in the same cycles as in release 1.0. Every other event goes through the unit,
+which keeps the items in order and delays a region-format event by five cycles. The route is kept in
+a flop beside each item of the FIFO, so the route of the head does not wait for the FIFO's read
+data.
+
+3.7 Tree unit
+-------------
+
+``lroc_evb_tree`` takes each builder item into a held-item register and works on it there. The held
+item is compared with the row key (core column and region row) and with the region flags of the
+accumulator of its window offset. A hit that joins the row is written into that accumulator in the
+same cycle, so one hit item is taken per cycle. Headers, trailers and the hits of region-format
+events go to the encoder pipeline (``lroc_evb_tree_enc``) behind any records, and a row-end item is
+dropped.
+
+A row end sets the flush flag. The accumulators that hold a region then enter the encoder one per
+cycle, lowest window offset first, and the held item waits until the last one has left. It is then
+handled again against empty accumulators, so a hit starts the next row and a trailer or header
+passes. A row end on ``col_empty`` is taken only in a cycle without a held item and without
+``s_item_valid``, and once started it sends every filled accumulator. The record type is chosen as an
+accumulator enters the encoder, from the column and row of the previous record, which the header
+clears.
+
+The encoder has four registered stages, listed below. Every stage holds its item until the next
+stage can take it, and the octet stage holds a record of more than 64 bits until both of its
+parts have left.
+
+=========== =======================================================================================
+Stage       Work done on the stage's registers
+=========== =======================================================================================
+Input       Prefix (type, address or row step, window offset) and its length, codes of the 8 pairs
+            and 4 quads of leaves, prefix counts of the map
+Quad        Codes of the 2 octets and the root, ToT slots selected by the prefix counts, positions
+            of the fields and record length
+Octet       Prefix, codes and ToT fields shifted into a 110-bit record, split at 64 bits
+Output      Packer item
+=========== =======================================================================================
+
+A node code is formed from the node's two halves and the codes of its children, which are shifted
+behind it by their lengths, so no stage searches the map. An item taken in cycle ``t`` is offered to
+the packer in cycle ``t + 5`` when nothing waits ahead of it. The records of a row leave from four
+cycles after the held item ended the row. A periphery reset clears the held item, the accumulators
+and the stage valid flags, and nothing is sent.
 
 4 Protocol models
 =================
@@ -299,6 +362,17 @@ checker requires the hit head to be offered while any of them is left and the ma
 Induction needs nine helper assertions, which tie the counts to the pointers, keep the captured read
 pointers between the read and write pointers, and keep each tracked word in its RAM slot until it
 reaches the head register.
+
+The tree-unit proof runs on ``lroc_evb_tree`` with its encoder at full size. The periphery reset is
+free, and every input is free after it, except that a hit item carries a fired pixel, as every hit
+word of a column does. The checker counts the hit items taken at the input, less the region-format
+hits and the regions of the records handed to the encoder, and asserts that the count is zero
+whenever a header or trailer is handed to the encoder (``f_tree_event``) and that no hit is written
+into a region that its accumulator already holds (``f_tree_region``). Four helpers close the
+induction: the count equals the regions held in the accumulators and the held hit, the region flags
+match the accumulated maps, a held hit has a fired pixel, and a flush runs only while an accumulator
+is filled. The proof stops at the encoder's input, and the simulators check the same counts at the
+unit's output, where the checker decodes every record.
 
 A proof may carry a helper assertion of its unit when induction needs one, and the helper is proved
 with it.
@@ -392,6 +466,10 @@ leave them reachable.
    ``f_hit_offer``, ``f_mk_order``,
    ``f_mk_count``, ``f_mk_offer``,
    ``f_mk_after``)
+10 Tree unit hits handed on once, no    tree_count     ``lroc_evb_tree``, full   smtbmc yices,    Proved (4 s)
+   region twice in a record                            size                      k-induction 4
+   (``f_tree_event``,
+   ``f_tree_region``, four helpers)
 -- Region cases reached                 region_reach   as 1                      smtbmc yices,    All 5 reached
                                                                                  cover 12
 -- Trigger-table cases reached          trig_reach     as 4                      smtbmc yices,    All 5 reached
@@ -516,7 +594,7 @@ reason. There is one.
 =================== ======== ==================================================================
 File                Lines    Reason
 =================== ======== ==================================================================
-``lroc_evb.v``      312-318  Foreign end-marker arm. The matrix drains one event at a time, so
+``lroc_evb.v``      334-342  Foreign end-marker arm. The matrix drains one event at a time, so
                              every end marker carries the tag being built (interface section 5.9)
 =================== ======== ==================================================================
 
@@ -586,6 +664,7 @@ Cover point                      Case                                           
 ``c_hit_cap_trunc``              Event truncated at the hit cap                     ``top2_err_hit_cap``             21
 ``c_hold_padding``               Partial block padded after ``PACK_HOLD``           ``top2_err_desync_resync``       28
 ``c_events_share_block``         Header placed behind the previous trailer          ``top2_err_hit_cap``             28
+``c_cont_closes_block``          Last part of a two-part tree record closes a block ``top2_tree_offsets``            9
 ``c_lanes_1``                    Data block dealt with one lane active              ``top2_err_hit_cap``             150
 ``c_lanes_2``                    Data block dealt with two lanes active             ``top2_svc_lanes``               48
 ``c_lanes_3``                    Data block dealt with three lanes active           ``top2_svc_lanes``               44

@@ -11,6 +11,7 @@ module lroc_evb #(
     input  wire [         `LROC_PHASE_W-1:0] bx_phase,
     input  wire [        `LROC_HITCAP_W-1:0] cfg_hit_cap,
     input  wire [     `LROC_PACK_HOLD_W-1:0] cfg_pack_hold,
+    input  wire                              cfg_tree_format,
     input  wire                              s_ev_valid,
     input  wire [           `LROC_EVD_W-1:0] s_ev_desc,
     output wire                              s_ev_ready,
@@ -41,15 +42,12 @@ module lroc_evb #(
   localparam [1:0] ST_TRAILER = 2'd2;
   localparam [1:0] ST_DONE = 2'd3;
 
-  // item word to the packer: kind, record length, record or hit fields
-  localparam LEN_W = 6;
-  localparam REC_W = 51;
-  localparam ITEM_W = 2 + LEN_W + REC_W;
+  // builder items
+  localparam LEN_W = `LROC_ITEM_LEN_W;
+  localparam REC_W = `LROC_ITEM_REC_W;
+  localparam ITEM_W = `LROC_ITEM_W;
   localparam ITEM_FIFO_DEPTH = 4;
   localparam ITEM_FIFO_AW = 2;
-  localparam [1:0] ITEM_HIT = 2'd0;
-  localparam [1:0] ITEM_HEADER = 2'd1;
-  localparam [1:0] ITEM_TRAILER = 2'd2;
 
   localparam [LEN_W-1:0] TRAILER_LEN = `LROC_TRAILER_BITS;
   localparam [LEN_W-1:0] TRAILER_TRUNC_LEN = `LROC_TRAILER_BITS + `LROC_TRUNC_CNT_W;
@@ -86,6 +84,10 @@ module lroc_evb #(
   reg     [     `LROC_BCNT_W-1:0] bcnt_next;
   reg                             wide_reg;
   reg                             wide_next;
+  reg                             tree_reg;
+  reg                             tree_next;
+  reg                             cap_ended_reg;
+  reg                             cap_ended_next;
   reg     [            N_COL-1:0] skip_reg;
   reg     [            N_COL-1:0] skip_next;
   reg                             cap_drop_reg;
@@ -167,13 +169,10 @@ module lroc_evb #(
   reg                   item_valid;
   reg  [    ITEM_W-1:0] item_data;
   wire                  item_ready;
-  wire                  pack_valid;
-  wire [    ITEM_W-1:0] pack_data;
-  wire                  pack_ready;
-  // the builder uses the ready flag only
-  /* verilator lint_off UNUSEDSIGNAL */
+  wire                  queue_valid;
+  wire [    ITEM_W-1:0] queue_data;
+  wire                  queue_ready;
   wire [ITEM_FIFO_AW:0] item_level;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   lroc_fifo #(
       .WIDTH(ITEM_W),
@@ -185,9 +184,9 @@ module lroc_evb #(
       .s_valid(item_valid),
       .s_data (item_data),
       .s_ready(item_ready),
-      .m_valid(pack_valid),
-      .m_data (pack_data),
-      .m_ready(pack_ready),
+      .m_valid(queue_valid),
+      .m_data (queue_data),
+      .m_ready(queue_ready),
       .level  (item_level)
   );
 
@@ -211,6 +210,7 @@ module lroc_evb #(
     s_ev_desc[`LROC_EVD_TAG],
     s_ev_desc[`LROC_EVD_WINDOW],
     s_ev_desc[`LROC_EVD_HFLAGS],
+    cfg_tree_format,
     {(REC_W - `LROC_HEADER_BITS) {1'b0}}
   };
 
@@ -238,6 +238,11 @@ module lroc_evb #(
   reg              capped_now;
   reg              tag_bad;
   reg              col_end;
+  reg              end_room;
+  reg              cap_end_due;
+  reg              row_end_col;
+  reg              row_end_cap;
+  reg  [REC_W-1:0] row_end_rec;
   reg              advance;
   wire             ev_done;
 
@@ -254,6 +259,8 @@ module lroc_evb #(
     tag_next        = tag_reg;
     bcnt_next       = bcnt_reg;
     wide_next       = wide_reg;
+    tree_next       = tree_reg;
+    cap_ended_next  = cap_ended_reg;
     cap_drop_next   = 1'b0;
     marker_err_next = 1'b0;
     trunc_next      = 1'b0;
@@ -268,6 +275,14 @@ module lroc_evb #(
     tag_bad         = mk_valid_cur & (mk_tag_cur != tag_reg);
     col_end         = mk_valid_cur & ~tag_bad & (count_reg >= mk_hits_cur);
 
+    // A tree-format event ends its rows with row-end items, so a column end
+    // and the cap wait for room in the item queue.
+    end_room        = ~tree_reg | item_ready;
+    cap_end_due     = tree_reg & capped_now & ~cap_ended_reg;
+    row_end_col     = 1'b0;
+    row_end_cap     = 1'b0;
+    row_end_rec     = {REC_W{1'b0}};
+
     case (state_reg)
       ST_IDLE: begin
         accept = s_ev_valid & item_ready & ~rst_per;
@@ -275,6 +290,8 @@ module lroc_evb #(
           tag_next       = s_ev_desc[`LROC_EVD_TAG];
           bcnt_next      = s_ev_desc[`LROC_EVD_BCNT];
           wide_next      = (s_ev_desc[`LROC_EVD_WINDOW] != {`LROC_OFFSET_W{1'b0}});
+          tree_next      = cfg_tree_format;
+          cap_ended_next = 1'b0;
           cap_next       = cfg_hit_cap;
           cur_next       = {COL_W{1'b0}};
           count_next     = {`LROC_HITCNT_W{1'b0}};
@@ -284,7 +301,7 @@ module lroc_evb #(
           merr_next      = 1'b0;
           mreset_next    = s_ev_mreset;
           item_valid     = 1'b1;
-          item_data      = {ITEM_HEADER, HEADER_LEN, header_rec};
+          item_data      = {`LROC_ITEM_HEADER, HEADER_LEN, header_rec};
           state_next     = ST_COLS;
         end
       end
@@ -301,6 +318,8 @@ module lroc_evb #(
         if (s_ev_close) begin
           mreset_next = 1'b1;
           state_next  = ST_TRAILER;
+        end else if (cap_end_due && !item_ready) begin
+          // the walk waits until the cap's row end fits
         end else if (skip_reg[cur_reg]) begin
           mk_pop     = scan_pop & s_mk_valid;
           count_next = {`LROC_HITCNT_W{1'b0}};
@@ -312,15 +331,19 @@ module lroc_evb #(
         end else if (tag_bad) begin
           // A foreign marker is consumed so that a stale one cannot block the
           // column for every later event.
-          mk_pop[cur_reg] = 1'b1;
-          merr_next       = 1'b1;
-          marker_err_next = 1'b1;
-          advance         = 1'b1;
+          if (end_room) begin
+            mk_pop[cur_reg] = 1'b1;
+            merr_next       = 1'b1;
+            marker_err_next = 1'b1;
+            advance         = 1'b1;
+          end
         end else if (col_end) begin
-          mk_pop[cur_reg] = 1'b1;
-          trunc_cnt_next  = trunc_sum[`LROC_TRUNC_CNT_W] ? TRUNC_MAX :
-                                                           trunc_sum[`LROC_TRUNC_CNT_W-1:0];
-          advance = 1'b1;
+          if (end_room) begin
+            mk_pop[cur_reg] = 1'b1;
+            trunc_cnt_next  = trunc_sum[`LROC_TRUNC_CNT_W] ? TRUNC_MAX :
+                                                             trunc_sum[`LROC_TRUNC_CNT_W-1:0];
+            advance = 1'b1;
+          end
         end else if (hit_valid_cur && capped_now) begin
           hit_pop[cur_reg] = 1'b1;
           count_next       = count_reg + 1'b1;
@@ -333,7 +356,7 @@ module lroc_evb #(
           sent_next = sent_reg + 1'b1;
           item_valid = 1'b1;
           item_data = {
-            ITEM_HIT,
+            `LROC_ITEM_HIT,
             {LEN_W{1'b0}},
             {(REC_W - 1 - `LROC_CCOL_W - `LROC_HIT_WORD_W) {1'b0}},
             wide_reg,
@@ -350,13 +373,26 @@ module lroc_evb #(
             cur_next = cur_reg + 1'b1;
           end
         end
+
+        // row ends, one item when both fall in one cycle
+        row_end_col = tree_reg & advance;
+        row_end_cap = cap_end_due & item_ready & ~s_ev_close;
+        row_end_rec[`LROC_ROWEND_COLUMN] = row_end_col;
+        row_end_rec[`LROC_ROWEND_CAP] = row_end_cap;
+        if (row_end_col || row_end_cap) begin
+          item_valid     = 1'b1;
+          item_data      = {`LROC_ITEM_ROWEND, {LEN_W{1'b0}}, row_end_rec};
+          cap_ended_next = cap_ended_reg | row_end_cap;
+        end
       end
 
       ST_TRAILER: begin
         mreset_next = mreset_flag;
         if (item_ready) begin
           item_valid = 1'b1;
-          item_data  = {ITEM_TRAILER, trunc_flag ? TRAILER_TRUNC_LEN : TRAILER_LEN, trailer_rec};
+          item_data = {
+            `LROC_ITEM_TRAILER, trunc_flag ? TRAILER_TRUNC_LEN : TRAILER_LEN, trailer_rec
+          };
           trunc_next = trunc_flag;
           state_next = ST_DONE;
         end
@@ -408,6 +444,8 @@ module lroc_evb #(
       tag_reg        <= {`LROC_TAG_W{1'b0}};
       bcnt_reg       <= {`LROC_BCNT_W{1'b0}};
       wide_reg       <= 1'b0;
+      tree_reg       <= 1'b0;
+      cap_ended_reg  <= 1'b0;
       skip_reg       <= {N_COL{1'b0}};
       cap_drop_reg   <= 1'b0;
       marker_err_reg <= 1'b0;
@@ -425,6 +463,8 @@ module lroc_evb #(
       tag_reg        <= tag_next;
       bcnt_reg       <= bcnt_next;
       wide_reg       <= wide_next;
+      tree_reg       <= tree_next;
+      cap_ended_reg  <= cap_ended_next;
       skip_reg       <= skip_next;
       cap_drop_reg   <= cap_drop_next;
       marker_err_reg <= marker_err_next;
@@ -440,12 +480,124 @@ module lroc_evb #(
   assign trunc       = trunc_reg;
   assign m_ev_done   = ev_done;
 
+  // The tree unit ends an open row while the walk waits on an empty column.
+  wire col_empty;
+
+  assign col_empty = (state_reg == ST_COLS) & ~hit_valid_cur & ~mk_valid_cur;
+
+  // ---------------------------------------------------------------------------
+  // Tree records
+  // ---------------------------------------------------------------------------
+  wire                     tree_in_valid;
+  wire                     tree_in_ready;
+  wire                     tree_out_valid;
+  wire [`LROC_PITEM_W-1:0] tree_out_data;
+  wire                     tree_out_ready;
+  wire                     hdr_open;
+
+  lroc_evb_tree u_tree (
+      .clk_per     (clk_per),
+      .rst_per     (rst_per),
+      .s_item_valid(tree_in_valid),
+      .s_item_data (queue_data),
+      .s_item_ready(tree_in_ready),
+      .col_empty   (col_empty),
+      .hdr_open    (hdr_open),
+      .m_item_valid(tree_out_valid),
+      .m_item_data (tree_out_data),
+      .m_item_ready(tree_out_ready)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Region-format shortcut
+  // ---------------------------------------------------------------------------
+  // The tree unit takes five cycles to pass an item. A region-format event
+  // whose header is written while no event is routed through that unit goes
+  // straight from the item FIFO to the packer, which keeps the timing of the
+  // region format. Every other event goes through the unit, so that the items
+  // keep their order. The route is decided as the header is written and kept
+  // beside each queued item in flops, so the head's route does not wait for
+  // the queue's read data.
+  localparam PAD_W = `LROC_PITEM_REC_W - REC_W;
+  localparam FORMAT_BIT = REC_W - `LROC_HEADER_BITS;
+  localparam EVENTS_W = 4;
+
+  integer                         slot;
+  reg     [  ITEM_FIFO_DEPTH-1:0] route_reg;
+  reg     [  ITEM_FIFO_DEPTH-1:0] route_next;
+  reg                             ev_direct_reg;
+  reg     [         EVENTS_W-1:0] via_events_reg;
+  wire                            item_push;
+  wire                            item_header;
+  wire                            item_direct;
+  wire    [       ITEM_FIFO_AW:0] route_slot;
+  wire                            queue_pop;
+  wire    [`LROC_ITEM_KIND_W-1:0] queue_kind;
+  wire                            direct;
+  wire    [`LROC_PITEM_REC_W-1:0] direct_rec;
+  wire                            tree_out_trailer;
+  wire                            pack_valid;
+  wire    [    `LROC_PITEM_W-1:0] pack_data;
+  wire                            pack_ready;
+
+  assign item_push = item_valid & item_ready;
+  assign item_header = (item_data[`LROC_ITEM_KIND] == `LROC_ITEM_HEADER);
+  assign item_direct = item_header ?
+      (~item_data[FORMAT_BIT] & (via_events_reg == {EVENTS_W{1'b0}})) : ev_direct_reg;
+  assign queue_pop = queue_valid & queue_ready;
+  assign route_slot = item_level - {{ITEM_FIFO_AW{1'b0}}, queue_pop};
+
+  // queued routes, head in bit 0
+  always @* begin
+    route_next = route_reg;
+    if (queue_pop) begin
+      route_next = {1'b0, route_reg[ITEM_FIFO_DEPTH-1:1]};
+    end
+    for (slot = 0; slot < ITEM_FIFO_DEPTH; slot = slot + 1) begin
+      if (item_push && (route_slot == slot[ITEM_FIFO_AW:0])) begin
+        route_next[slot] = item_direct;
+      end
+    end
+  end
+
+  assign direct = queue_valid & route_reg[0];
+  assign queue_kind = queue_data[`LROC_ITEM_KIND];
+  assign direct_rec = (queue_kind == `LROC_ITEM_HIT) ?
+      {{PAD_W{1'b0}}, queue_data[`LROC_ITEM_REC]} : {queue_data[`LROC_ITEM_REC], {PAD_W{1'b0}}};
+
+  assign tree_in_valid = queue_valid & ~route_reg[0];
+  assign queue_ready = route_reg[0] ? pack_ready : tree_in_ready;
+  assign tree_out_ready = pack_ready & ~direct;
+  assign pack_valid = direct | tree_out_valid;
+  assign pack_data = route_reg[0] ?
+      {queue_kind, 1'b0, 1'b0, queue_data[`LROC_ITEM_LEN], direct_rec} : tree_out_data;
+
+  // events routed through the tree unit, from header written to trailer out
+  assign tree_out_trailer = tree_out_valid & tree_out_ready &
+      (tree_out_data[`LROC_PITEM_KIND] == `LROC_ITEM_TRAILER);
+
+  always @(posedge clk_per) begin
+    if (rst_per) begin
+      route_reg      <= {ITEM_FIFO_DEPTH{1'b0}};
+      ev_direct_reg  <= 1'b0;
+      via_events_reg <= {EVENTS_W{1'b0}};
+    end else begin
+      route_reg <= route_next;
+      if (item_push && item_header) begin
+        ev_direct_reg <= item_direct;
+      end
+      if (item_push && item_header && !item_direct && !tree_out_trailer) begin
+        via_events_reg <= via_events_reg + 1'b1;
+      end else if (tree_out_trailer && !(item_push && item_header && !item_direct)) begin
+        via_events_reg <= via_events_reg - 1'b1;
+      end
+    end
+  end
+
   // ---------------------------------------------------------------------------
   // Packer
   // ---------------------------------------------------------------------------
-  lroc_evb_pack #(
-      .ITEM_W(ITEM_W)
-  ) u_pack (
+  lroc_evb_pack u_pack (
       .clk_per       (clk_per),
       .rst_per       (rst_per),
       .bx_phase      (bx_phase),
@@ -457,7 +609,8 @@ module lroc_evb #(
       .m_block_data  (m_block_data),
       .m_block_ready (m_block_ready),
       .trailer_mreset(mreset_flag),
-      .ev_done       (ev_done)
+      .ev_done       (ev_done),
+      .hdr_open      (hdr_open)
   );
 
 endmodule

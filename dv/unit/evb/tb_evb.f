@@ -7,6 +7,8 @@
 rtl/lib/lroc_ram.v
 rtl/lib/lroc_fifo.v
 rtl/lroc_evb_pack.v
+rtl/lroc_evb_tree.v
+rtl/lroc_evb_tree_enc.v
 rtl/lroc_evb.v
 
 // checkers
@@ -14,5 +16,6 @@ dv/checkers/lroc_evb_chk.sv
 
 // testbench
 +incdir+dv/unit/evb
+dv/unit/tree/lroc_tree_model.sv
 dv/unit/evb/lroc_evb_model.sv
 dv/unit/evb/tb_evb.sv
