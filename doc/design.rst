@@ -203,9 +203,11 @@ a record starts.
 
 The packer takes one item per cycle and writes at most one block per cycle into its block FIFO. A
 part starts at bit 63 of the block at the latest and is at most 64 bits long, so it ends in the next
-block at the latest. ``hdr_open`` rises in the cycle after the packer takes a header item. It falls in
-the cycle after the block that holds the header's last bit is written into the block FIFO, so a header
-that crosses a block boundary keeps it high until the second block is written.
+block at the latest. ``hdr_open`` is high from the cycle after the packer has placed a header until
+the cycle in which the block that holds the header's last bit is written into the block FIFO, so a
+header that crosses a block boundary keeps it high until the second block is written. It is low in
+every cycle in which an item waits in the packer's record stage, because that item can close the
+header's block.
 
 ``lroc_evb_tree`` has the ports below besides the two item streams (``s_item_*`` from the item FIFO,
 ``m_item_*`` to the packer) and ``clk_per`` and ``rst_per``.
@@ -216,13 +218,14 @@ Port          Dir   Function
 ``col_empty`` in    The column walk is in an event and its current core column presents neither a hit
                     word nor an end marker
 ``hdr_open``  in    From the packer: the block that holds the last bit of the last header taken has
-                    not been written into the block FIFO yet
+                    not been written into the block FIFO yet, and no item waits to be placed
 ============= ===== ====================================================================================
 
 In a region-format event the unit forwards every item, one per cycle. In a tree-format event it
 accumulates hits per row and window offset and ends a row as interface section 6.6 states. A row end
-on ``col_empty`` is taken only while ``hdr_open`` is high, the unit holds no item at its input, and
-an accumulator is not empty. The unit accepts one hit item per cycle except in cycles in which a
+on ``col_empty`` is taken only while ``hdr_open`` is high, the unit holds no item at its input, its
+encoder holds no record, and an accumulator is not empty. Nothing then stands between the row's
+records and the header's block, so the first of them begins in that block. The unit accepts one hit item per cycle except in cycles in which a
 row's records leave, and it takes a row end, a header or a trailer only after every accumulator of
 the previous row has left.
 

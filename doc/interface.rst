@@ -570,9 +570,10 @@ ascending window offset order, one for each offset that holds a hit, and the hit
 follow form new records, which have a row delta of 0.
 
 While the block that holds the event's header has not been closed, a row also ends whenever its core
-column has no further hit word or end marker waiting, so that the first block does not wait for a row
-that drains over several crossings. The records that such a row end sends begin in the block that
-holds the header or in the block after it.
+column has no further hit word or end marker waiting and no earlier record of the event is still on
+its way to the block stream, so that the first block does not wait for a row that drains over several
+crossings. The records that such a row end sends follow one another directly, in ascending offset
+order, and the first of them begins in the block that holds the header's last bit.
 
 A row and window offset is therefore sent as one record, except after a repeated region or while the
 header's block is open. Two entries of one region carry one stamp only after a stamp upset and reload

@@ -332,7 +332,8 @@ module lroc_evb_pack (
   end
 
   assign ev_done  = ev_done_reg;
-  assign hdr_open = hdr_open_reg;
+  // A record waiting in the record stage may still close the header's block.
+  assign hdr_open = hdr_open_reg & ~rec_valid_reg;
 
   // ---------------------------------------------------------------------------
   // Block queue

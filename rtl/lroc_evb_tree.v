@@ -117,6 +117,7 @@ module lroc_evb_tree (
   wire                      end_marker;
   wire                      end_item;
   wire                      end_idle;
+  wire                      enc_busy;
   wire                      held_end;
   wire                      flush_go;
   wire                      hold_wait;
@@ -142,7 +143,9 @@ module lroc_evb_tree (
   assign end_repeat = tree_hit & any_filled & same_row & hold_present[hold_rcol];
   assign end_marker = hold_row_end & any_filled;
   assign end_item = (hold_header | hold_trailer) & any_filled;
-  assign end_idle = ~hold_valid_reg & ~s_item_valid & hdr_open & col_empty & any_filled;
+  // The idle cause waits for an empty encoder, so that its records start in the
+  // header's block.
+  assign end_idle = ~hold_valid_reg & ~s_item_valid & ~enc_busy & hdr_open & col_empty & any_filled;
   assign held_end = end_other_row | end_repeat | end_marker | end_item;
   assign flush_go = flush_reg | held_end | end_idle;
 
@@ -288,6 +291,7 @@ module lroc_evb_tree (
       .s_rec_offset(pick_offset),
       .s_rec_ready (enc_ready),
       .m_item_valid(m_item_valid),
+      .busy        (enc_busy),
       .m_item_data (m_item_data),
       .m_item_ready(m_item_ready)
   );

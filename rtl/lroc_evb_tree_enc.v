@@ -20,6 +20,7 @@ module lroc_evb_tree_enc (
     input  wire [   `LROC_OFFSET_W-1:0] s_rec_offset,
     output wire                         s_rec_ready,
     output wire                         m_item_valid,
+    output wire                         busy,
     output wire [    `LROC_PITEM_W-1:0] m_item_data,
     input  wire                         m_item_ready
 );
@@ -414,6 +415,7 @@ module lroc_evb_tree_enc (
   end
 
   assign m_item_valid = out_valid_reg;
-  assign m_item_data  = out_data_reg;
+  assign busy = in_valid_reg | quad_valid_reg | octet_valid_reg | out_valid_reg;
+  assign m_item_data = out_data_reg;
 
 endmodule
