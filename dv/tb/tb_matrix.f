@@ -15,6 +15,7 @@ dv/checkers/lroc_tmr_chk.sv
 dv/checkers/lroc_trig_chk.sv
 dv/checkers/lroc_mon_chk.sv
 dv/checkers/lroc_evb_chk.sv
+dv/checkers/lroc_evb_tree_chk.sv
 dv/checkers/lroc_lane_chk.sv
 dv/checkers/lroc_stripe_chk.sv
 dv/checkers/lroc_eoc_chk.sv

@@ -13,6 +13,7 @@ rtl/lroc_evb.v
 
 // checkers
 dv/checkers/lroc_evb_chk.sv
+dv/checkers/lroc_evb_tree_chk.sv
 
 // testbench
 +incdir+dv/unit/evb

@@ -10,6 +10,9 @@ rtl/lroc_evb_tree.v
 rtl/lroc_evb_tree_enc.v
 rtl/lroc_evb_pack.v
 
+// checkers
+dv/checkers/lroc_evb_tree_chk.sv
+
 // testbench
 +incdir+dv/unit/tree
 dv/unit/tree/lroc_tree_model.sv
