@@ -83,6 +83,7 @@ module lroc_evb_chk #(
   reg                              cont_reg;
   reg [                       5:0] cont_pos_reg;
   reg                              hdr_taken_reg;
+  reg                              waiting_reg;
   reg [                       1:0] hdr_blocks_reg;
 
   always @(posedge clk_per) begin
@@ -98,6 +99,7 @@ module lroc_evb_chk #(
       cont_pos_reg   <= 6'd0;
       hdr_taken_reg  <= 1'b0;
       hdr_blocks_reg <= 2'd0;
+      waiting_reg    <= 1'b0;
     end else begin
       ev_hold_reg    <= s_ev_valid & ~s_ev_ready;
       block_hold_reg <= m_block_valid & ~m_block_ready;
@@ -110,8 +112,9 @@ module lroc_evb_chk #(
         in_flight_reg <= 1'b0;
       end
 
-      // parts of a record
+      // parts of a record, and an item taken but not yet placed
       if (pack_load) more_taken_reg <= pack_item_more;
+      waiting_reg <= pack_load | (waiting_reg & ~pack_accept);
       if (pack_accept) begin
         cont_reg     <= pack_more;
         cont_pos_reg <= pack_end[5:0];
@@ -198,7 +201,7 @@ module lroc_evb_chk #(
       assert (!(pack_load && pack_item_more) || (pack_kind == `LROC_PITEM_RECORD));
       assert (!(pack_load && more_taken_reg) || ((pack_kind == `LROC_PITEM_RECORD) &&
                                                  !pack_item_more));
-      assert (hdr_open == hdr_taken_reg);
+      assert (hdr_open == (hdr_taken_reg & ~waiting_reg));
       assert (!row_end_push || tree_event);
       assert (!(direct && tree_out_valid));
     end
@@ -279,7 +282,8 @@ module lroc_evb_chk #(
   else $error("first part of a record not followed by its last part");
 
   a_hdr_open :
-  assert property (@(posedge clk_per) disable iff (check_off) hdr_open == hdr_taken_reg)
+  assert property (@(posedge clk_per) disable iff (check_off)
+      hdr_open == (hdr_taken_reg && !waiting_reg))
   else $error("hdr_open differs from the state of the block that holds the last header");
 
   a_row_end_tree :
