@@ -573,10 +573,10 @@ package lroc_tree_model_pkg;
         end
 
         // A row that ends early on an empty column starts its records in the
-        // header's block or the next one. The close of an event may cut any row.
+        // block of the header's last bit. The close of an event may cut any row.
         if (q < forced && (q == last || allowed[q])) begin
           splits++;
-          if (recs[r].block < hdr_first || recs[r].block > hdr_last + 1)
+          if (recs[r].block != hdr_last)
             fail($sformatf(
                  "record %0d (%s) ends a row early at hit %0d and starts in block %0d, the header is in blocks %0d to %0d",
                  r, rec_str(recs[r]), q, recs[r].block, hdr_first, hdr_last));

@@ -336,6 +336,9 @@ module tb_tree;
         end else if (more && (len < 1 || len > 64)) begin
           fail($sformatf("first part of a record of %0d bits", len));
         end
+        if (len >= 1 && len < 64 && (d[63:0] << len) != 0)
+          fail($sformatf("record item of %0d bits with bits set past its length: %h", len,
+                         d[63:0]));
         if (!more) n_rec_items++;
         n_rec_parts++;
       end
@@ -411,6 +414,7 @@ module tb_tree;
     in_rst = cycle < rst_until;
     rst_per = in_rst;
     cfg_pack_hold = set_hold;
+    trailer_mreset = 1'b0;
 
     // items, held once offered
     if (in_rst) begin
@@ -652,6 +656,7 @@ module tb_tree;
     rst_per = 1'b1;
     bx_phase = '0;
     cfg_pack_hold = 8'd20;
+    trailer_mreset = 1'b0;
     s_item_valid = 1'b0;
     s_item_data = '0;
     col_empty = 1'b0;
