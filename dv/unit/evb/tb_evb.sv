@@ -317,7 +317,8 @@ module tb_evb #(
       foreach (redo[i]) if (redo[i] == draining) listed = 1'b1;
       if (!listed) redo.push_back(draining);
     end
-    foreach (drain_q[i]) redo.push_back(drain_q[i]);
+    // The closed event may still wait for the drain of an earlier reset.
+    foreach (drain_q[i]) if (drain_q[i] != building) redo.push_back(drain_q[i]);
     drain_q.delete();
     drain_arrive.delete();
     foreach (redo[i]) begin
@@ -427,6 +428,8 @@ module tb_evb #(
   function automatic void sb_tree(evb_event ev, rec_t seen);
     rec_t want;
     string why;
+    if (trace) $display("trace %0d: event %0d block %0d bit %0d: %s", now, ev.id, seen.block, seen.pos,
+                        rec_str(seen));
     case (seen.kind)
       REC_HEADER: begin
         want = ev.exp[0];

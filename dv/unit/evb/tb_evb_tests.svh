@@ -652,8 +652,11 @@
     set_tree = 1'b1;
 
     // The grants stop for five crossings after the first hit is read, so the
-    // first row waits with the header's block open and must end early.
+    // first row waits with the header's block open and must end early. Its
+    // records then fill the header's block, which leaves during the stop. The
+    // records need not show the early end, since offsets may part the row.
     for (int w = 0; w < 4; w++) begin
+      int resumed;
       ev = new_event(w);
       for (int r = 0; r < 12; r++) for (int rc = 0; rc < 4; rc++) ev.add_hit(0, r, rc, rand_map());
       queue_event(ev);
@@ -661,11 +664,12 @@
       grant_pct = 0;
       crossings(5);
       grant_pct = 100;
+      resumed = cycle;
       wait_done(ev);
       settle();
-      hand(ev.rows.splits > 0, $sformatf(
-           "window %0d: %0d early row ends with the first row held for five crossings", w + 1,
-           ev.rows.splits));
+      hand(ev.hdr_last >= 0 && dec.block_cycle[ev.hdr_last] < resumed, $sformatf(
+           "window %0d: header's block left in cycle %0d, the first row was held until cycle %0d",
+           w + 1, ev.hdr_last >= 0 ? dec.block_cycle[ev.hdr_last] : -1, resumed));
     end
 
     // one grant per crossing, so the column is empty between the hits of a row
