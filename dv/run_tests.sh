@@ -9,14 +9,26 @@ unset MAKEFLAGS MFLAGS MAKELEVEL
 list=${1:-dv/tests.list}
 build=${2:-build}
 parallel=${NPROC:-$(nproc)}
-# A full-matrix simulation takes up to 4 GB, so the job count follows memory too.
-mem_jobs=$(($(awk '/MemTotal/ {print $2}' /proc/meminfo) / (4 * 1024 * 1024)))
-((mem_jobs >= 1 && mem_jobs < parallel)) && parallel=$mem_jobs
 test_limit=${TEST_TIMEOUT:-900}
 build_limit=${BUILD_TIMEOUT:-1800}
 fail_re="TEST FAILED|%Error|%Fatal${SIM_FAIL_RE:+|$SIM_FAIL_RE}"
 out=$build/test
 start=$SECONDS
+
+# -----------------------------------------------------------------------------
+# Memory
+# -----------------------------------------------------------------------------
+# Peak resident memory in MB of each kind of job, the largest that the runner
+# measured in the suite (build/test/times.txt) with about a tenth added. No
+# full-matrix simulator run is listed now, and the value for one is the 4 GB
+# seen before. A job starts only while its peak and those of the running jobs
+# fit in nine tenths of the machine's memory.
+mem_verilate=1400         # one verilation, core column unit bench 1,248
+mem_compile=2600          # one C++ compile job, two-column model 2,364
+mem_verilator=200         # one Verilator run, target_trailer 161
+mem_sim=1800              # one simulator run on two core columns, 1,641
+mem_sim_matrix=4096       # one simulator run on the full matrix
+mem_budget=$(($(awk '/MemTotal/ {print $2}' /proc/meminfo) / 1024 * 9 / 10))
 
 rm -rf "$out"
 mkdir -p "$out/log" "$out/result" "$out/time" "$out/coverage"
@@ -26,6 +38,7 @@ touch "$out/coverage.list"
 # Test list
 # -----------------------------------------------------------------------------
 declare -a names=() sims=() tops=() lists=() bargs=() pargs=() seeds=() known=() limits=() dirs=()
+declare -a mems=() own=()
 declare -A builds=() seen=() covered=()
 count=0
 while read -r t_name t_sim t_top t_list t_args t_plus t_seed t_status t_limit t_extra; do
@@ -49,7 +62,15 @@ while read -r t_name t_sim t_top t_list t_args t_plus t_seed t_status t_limit t_
   seen[$t_name]=1
   names[count]=$t_name sims[count]=$t_sim tops[count]=$t_top lists[count]=$t_list
   bargs[count]=${t_args//,/ } pargs[count]=${t_plus//,/ } seeds[count]=$t_seed
-  known[count]=$t_status limits[count]=${t_limit:-$test_limit} dirs[count]=
+  known[count]=$t_status limits[count]=${t_limit:-$test_limit} own[count]=0 dirs[count]=
+  [[ -z $t_limit ]] || own[count]=1
+  if [[ $t_sim == verilator ]]; then
+    mems[count]=$mem_verilator
+  elif [[ $t_top == lroc_tb && " ${bargs[count]} " != *" -GN_COL="* ]]; then
+    mems[count]=$mem_sim_matrix
+  else
+    mems[count]=$mem_sim
+  fi
   if [[ $t_sim == verilator ]]; then
     key=$(echo "$t_top $t_list ${bargs[count]}" | md5sum | cut -c1-12)
     dirs[count]=$build/sim/${t_top}_$key
@@ -76,6 +97,19 @@ cpu_seconds() {
   rm -f "$1.times"
 }
 
+# Largest resident memory in MB of any one process of a command, into a file
+peak() {
+  local file=$1
+  shift
+  /usr/bin/time -q -f %M -o "$file.kb" "$@"
+}
+
+peak_mb() {
+  [[ -f $1 ]] || { echo -; return; }
+  awk '/^[0-9]+$/ {kb = $1} END {printf "%.0f\n", kb / 1024}' "$1"
+}
+export -f peak
+
 # -----------------------------------------------------------------------------
 # Verilator builds, one per distinct top, file list and build arguments
 # -----------------------------------------------------------------------------
@@ -83,22 +117,33 @@ cpu_seconds() {
 # with two targets, so a parallel make can verilate a block twice at once into
 # one folder and archive its library half-written. The blocks are verilated by
 # a serial make first, and only the C++ compile runs in parallel.
+#
+# A checker bound into a hierarchical block must be verilated with that block,
+# because the top sees only the block's ports. For a top file list NAME.f, the
+# list NAME.BLOCK.f, where it exists, is added to the verilation of BLOCK alone,
+# and the block and the top are verilated again.
 verilate_steps() {
-  local dir=$1 top=$2 groups=$3
-  shift 3
+  local dir=$1 top=$2 groups=$3 flist=$4 args block extra
+  shift 4
   verilator --cc --exe --main --timing --assert -O2 -j 1 --output-groups "$groups" --quiet \
-    --x-assign unique --x-initial unique --top-module "$top" --Mdir "$dir" "$@" || return
-  if [[ -f $dir/V${top}_hier.mk ]]; then
-    make -C "$dir" -f "V${top}_hier.mk" -s --no-print-directory hier_verilation
-  fi
+    --x-assign unique --x-initial unique --top-module "$top" --Mdir "$dir" -f "$flist" "$@" ||
+    return
+  [[ -f $dir/V${top}_hier.mk ]] || return 0
+  for args in "$dir"/V*__hierMkArgs.f; do
+    block=${args##*/V} block=${block%__hierMkArgs.f}
+    extra=${flist%.f}.$block.f
+    [[ $block == "$top" || ! -f $extra ]] || echo "-f $extra" >> "$args"
+  done
+  make -C "$dir" -f "V${top}_hier.mk" -s --no-print-directory hier_verilation
 }
 
 compile_steps() {
   local dir=$1 top=$2 jobs=$3
+  shift 3
   if [[ -f $dir/V${top}_hier.mk ]]; then
-    make -C "$dir" -f "V${top}_hier.mk" -s --no-print-directory -j "$jobs" hier_build
+    make -C "$dir" -f "V${top}_hier.mk" -s --no-print-directory -j "$jobs" "$@" hier_build
   else
-    make -C "$dir" -f "V${top}.mk" -s --no-print-directory -j "$jobs"
+    make -C "$dir" -f "V${top}.mk" -s --no-print-directory -j "$jobs" "$@"
   fi
 }
 export -f verilate_steps compile_steps
@@ -106,20 +151,31 @@ export -f verilate_steps compile_steps
 # Both steps share the build's time limit, which leaves out the time that the
 # compile waits for its slots.
 build_step() {
-  local step=$1 dir=$2 top=$3 flist=$4 rc=0 left=$build_limit t0=$SECONDS
-  shift 4
+  local step=$1 dir=$2 jobs=$3 top=$4 flist=$5 rc=0 left=$build_limit t0=$SECONDS
+  local argument options=() variables=()
+  shift 5
+  # make variables of the C++ compile (NAME=VALUE) and Verilator options
+  for argument in "$@"; do
+    if [[ $argument =~ ^[A-Z][A-Z0-9_]*= ]]; then
+      variables+=("$argument")
+    else
+      options+=("$argument")
+    fi
+  done
   [[ $step == verilate ]] || left=$((build_limit - $(cat "$dir/verilate_wall")))
   if ((left <= 0)); then
     rc=124
   elif [[ $step == verilate ]]; then
     local coverage=()
     [[ -z ${covered[$dir]:-} ]] || coverage=(--coverage-line --coverage-user)
-    timeout --kill-after=10 "$left" bash -c 'verilate_steps "$@"' build "$dir" "$top" \
-      "$compile_jobs" -f "$flist" rtl/lint_waivers.vlt "${coverage[@]}" "$@" \
+    peak "$dir/peak_$step" timeout --kill-after=10 "$left" \
+      bash -c 'verilate_steps "$@"' build "$dir" "$top" \
+      "$compile_jobs" "$flist" rtl/lint_waivers.vlt "${coverage[@]}" "${options[@]}" \
       >> "$dir/build.log" 2>&1 || rc=$?
   else
-    timeout --kill-after=10 "$left" bash -c 'compile_steps "$@"' build "$dir" "$top" \
-      "$compile_jobs" >> "$dir/build.log" 2>&1 || rc=$?
+    peak "$dir/peak_$step" timeout --kill-after=10 "$left" \
+      bash -c 'compile_steps "$@"' build "$dir" "$top" \
+      "$jobs" "${variables[@]}" >> "$dir/build.log" 2>&1 || rc=$?
   fi
   cpu_seconds "$dir/cpu_$step"
   echo "$((SECONDS - t0))" > "$dir/${step}_wall"
@@ -130,9 +186,9 @@ build_step() {
   fi
 }
 
-# A build takes one slot to verilate and this many to compile, its C++ split
-# into as many files.
-compile_jobs=$(((parallel + 1) / 2))
+# A build takes one slot to verilate and up to this many to compile, its C++
+# split into as many files.
+compile_jobs=$(((parallel + 3) / 4))
 
 # -----------------------------------------------------------------------------
 # Runs
@@ -147,7 +203,8 @@ run_one() {
     [[ -z ${covered[${dirs[i]}]:-} ]] ||
       coverage=+verilator+coverage+file+$out/coverage/${names[i]}.dat
     # shellcheck disable=SC2086
-    timeout --kill-after=10 "${limits[i]}" stdbuf -oL "${dirs[i]}/V${tops[i]}" \
+    peak "$out/time/${names[i]}.peak" timeout --kill-after=10 "${limits[i]}" \
+      stdbuf -oL "${dirs[i]}/V${tops[i]}" \
       +verilator+seed+"${seeds[i]}" +verilator+rand+reset+2 $coverage +seed="${seeds[i]}" \
       ${pargs[i]} > "$log" 2>&1 || rc=$?
   elif [[ -z ${SIM_RUN:-} ]]; then
@@ -156,7 +213,8 @@ run_one() {
     # SIM_RUN names these five
     local list=${lists[i]} args=${bargs[i]} top=${tops[i]} seed=${seeds[i]}
     local plusargs="+seed=${seeds[i]} ${pargs[i]}"
-    eval "timeout --kill-after=10 ${limits[i]} $SIM_RUN" > "$log" 2>&1 || rc=$?
+    eval "peak $out/time/${names[i]}.peak timeout --kill-after=10 ${limits[i]} $SIM_RUN" \
+      > "$log" 2>&1 || rc=$?
   fi
 
   if [[ -n $verdict ]]; then
@@ -181,29 +239,34 @@ run_one() {
 # -----------------------------------------------------------------------------
 # Scheduler
 # -----------------------------------------------------------------------------
-# Builds and runs share the slots. A waiting build step goes before every
-# waiting run, so the Verilator models are ready early, and runs start longest
-# time limit first, so the long full-matrix runs overlap the builds. A
-# Verilator test starts once its build has ended.
-declare -A job_slots=() job_step=() built=()
+# Builds and runs share the slots, one per core, and a job starts whenever a
+# slot is free and its memory fits. A waiting build step goes first, so the
+# Verilator models are ready early, but it never holds a slot back from the
+# runs: a compile takes as many of its slots as are free, at least one. Among
+# the runs that are ready, those with the longest time limit go first, and at
+# equal limits those that set their own.
+#
+# A compile keeps its slots to its end, though its last files may leave some of
+# them idle, so a compile takes no more than a quarter of the slots.
+declare -A job_slots=() job_step=() job_mem=() built=()
 declare -a verilate_queue=() compile_queue=()
-used=0
+used=0 mem_used=0
 
 launch() {
-  local slots=$1 step=$2
-  shift 2
+  local slots=$1 mem=$2 step=$3
+  shift 3
   "$@" &
-  job_slots[$!]=$slots job_step[$!]=$step
-  used=$((used + slots))
+  job_slots[$!]=$slots job_mem[$!]=$mem job_step[$!]=$step
+  used=$((used + slots)) mem_used=$((mem_used + mem))
 }
 
 reap() {
   local pid= step dir
   wait -n -p pid || true
   [[ -n ${pid:-} && -n ${job_slots[$pid]:-} ]] || return 0
-  used=$((used - job_slots[$pid]))
+  used=$((used - job_slots[$pid])) mem_used=$((mem_used - job_mem[$pid]))
   step=${job_step[$pid]}
-  unset "job_slots[$pid]" "job_step[$pid]"
+  unset "job_slots[$pid]" "job_step[$pid]" "job_mem[$pid]"
   dir=${step#*:}
   case $step in
     verilate:*)
@@ -219,42 +282,58 @@ reap() {
   echo "$((SECONDS - $(cat "$dir/start")))" > "$dir/wall"
 }
 
+fits() {
+  ((mem_used == 0 || mem_used + $1 <= mem_budget))
+}
+
 # Old markers of a reused build folder go first, so that no test takes them
-# for the new build's.
+# for the new build's. The builds whose tests have the most time in their
+# limits are verilated first.
 for dir in "${!builds[@]}"; do
   mkdir -p "$dir"
   rm -f "$dir"/{ok,verilate.ok,compile.ok,cpu_verilate,cpu_compile,verilate_wall,compile_wall}
   rm -f "$dir"/{wall,build.log}
-  verilate_queue+=("$dir")
 done
+mapfile -t verilate_queue < <(for dir in "${!builds[@]}"; do
+  total=0
+  for ((i = 0; i < count; i++)); do
+    [[ ${dirs[i]} != "$dir" ]] || total=$((total + limits[i]))
+  done
+  echo "$total $dir"
+done | sort -s -k1,1nr | cut -d' ' -f2)
 
-mapfile -t waiting < <(for ((i = 0; i < count; i++)); do echo "${limits[i]} $i"; done |
-  sort -s -k1,1nr | cut -d' ' -f2)
+mapfile -t waiting < <(for ((i = 0; i < count; i++)); do echo "${limits[i]} ${own[i]} $i"; done |
+  sort -s -k1,1nr -k2,2nr | cut -d' ' -f3)
 while :; do
   while :; do
     free=$((parallel - used))
-    if ((${#compile_queue[@]} > 0 && free >= compile_jobs)); then
-      dir=${compile_queue[0]}
-      compile_queue=("${compile_queue[@]:1}")
-      # shellcheck disable=SC2086
-      launch "$compile_jobs" "compile:$dir" build_step compile "$dir" ${builds[$dir]}
-      continue
+    ((free >= 1)) || break
+    if ((${#compile_queue[@]} > 0)); then
+      jobs=$((free < compile_jobs ? free : compile_jobs))
+      if fits $((jobs * mem_compile)); then
+        dir=${compile_queue[0]}
+        compile_queue=("${compile_queue[@]:1}")
+        # shellcheck disable=SC2086
+        launch "$jobs" $((jobs * mem_compile)) "compile:$dir" \
+          build_step compile "$dir" "$jobs" ${builds[$dir]}
+        continue
+      fi
     fi
-    if ((${#verilate_queue[@]} > 0 && free >= 1)); then
+    if ((${#verilate_queue[@]} > 0)) && fits "$mem_verilate"; then
       dir=${verilate_queue[0]}
       verilate_queue=("${verilate_queue[@]:1}")
       echo "$SECONDS" > "$dir/start"
       # shellcheck disable=SC2086
-      launch 1 "verilate:$dir" build_step verilate "$dir" ${builds[$dir]}
+      launch 1 "$mem_verilate" "verilate:$dir" build_step verilate "$dir" 1 ${builds[$dir]}
       continue
     fi
-    ((${#compile_queue[@]} + ${#verilate_queue[@]} == 0 && free >= 1)) || break
     started=
     for index in "${!waiting[@]}"; do
       i=${waiting[index]}
       [[ ${sims[i]} == verilator && -z ${built[${dirs[i]}]:-} ]] && continue
+      fits "${mems[i]}" || continue
       unset "waiting[$index]"
-      launch 1 "run:$i" run_one "$i"
+      launch 1 "${mems[i]}" "run:$i" run_one "$i"
       started=1
       break
     done
@@ -271,16 +350,19 @@ fi
 # -----------------------------------------------------------------------------
 # Times
 # -----------------------------------------------------------------------------
-# Wall and CPU seconds of every build and run, for adding up the suite's cost
+# Wall and CPU seconds and peak memory of every build and run, for adding up
+# the suite's cost and setting the memory rule. A build gives the peaks of its
+# verilation and of one compile job.
 {
-  printf '%-6s %-40s %7s %7s\n' kind name wall_s cpu_s
+  printf '%-6s %-40s %7s %7s %9s\n' kind name wall_s cpu_s peak_mb
   for dir in "${!builds[@]}"; do
-    printf '%-6s %-40s %7s %7s\n' build "${dir##*/}" "$(cat "$dir/wall")" \
-      "$(cat "$dir"/cpu_* | awk '{sum += $1} END {print sum}')"
+    printf '%-6s %-40s %7s %7s %9s\n' build "${dir##*/}" "$(cat "$dir/wall")" \
+      "$(cat "$dir"/cpu_* | awk '{sum += $1} END {print sum}')" \
+      "$(peak_mb "$dir/peak_verilate.kb")/$(peak_mb "$dir/peak_compile.kb")"
   done
   for ((i = 0; i < count; i++)); do
-    printf '%-6s %-40s %7s %7s\n' test "${names[i]}" "$(cat "$out/time/${names[i]}.wall")" \
-      "$(cat "$out/time/${names[i]}.cpu")"
+    printf '%-6s %-40s %7s %7s %9s\n' test "${names[i]}" "$(cat "$out/time/${names[i]}.wall")" \
+      "$(cat "$out/time/${names[i]}.cpu")" "$(peak_mb "$out/time/${names[i]}.peak.kb")"
   done
 } > "$out/times.txt"
 build_time=$(awk '$1 == "build" && $3 > max {max = $3} END {print max + 0}' "$out/times.txt")
