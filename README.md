@@ -98,8 +98,8 @@ The targets of the requirements are measured by the `target_*` runs of `make tes
 matrix, with the sensor model at the stated occupancy (design occupancy is 1e-4 hits per pixel per
 crossing in two-pixel clusters). Each run fails when its target is missed and prints its figure on a
 `FIGURE` line. First-block figures count crossings from the last bit of the trigger or read-request
-frame, and trailer figures from the trigger crossing. Every figure below is that of the `make ci` run
-of the suite section.
+frame, and trailer figures from the trigger crossing. Every figure below came alike from the
+simulator runs of release 1.0 and from the Verilator runs of the suite section.
 
 | Quantity | Target | Measured | Test |
 |---|---|---|---|
@@ -262,7 +262,7 @@ The unit tests and the two-column tests feed the figures. The two-column tests r
 Verilator model with every checker of `dv/tb/tb_matrix.f` bound, which leaves out the region buffer
 checker, so that checker is exercised at the top level by the nine `top2_sim_` copies in the
 simulator and at unit level by the region and core column tests. The figures below come from the
-`make ci` run of the suite section. The cover points and the test that first reached each are listed
+`make test` of the suite section. The cover points and the test that first reached each are listed
 in section 6.4 of `doc/design.rst`.
 
 | Quantity | Figure | Target |
@@ -278,47 +278,79 @@ The suite has 198 tests: 101 unit tests of the region, the core column with its 
 the trigger table, the event builder and the monitoring unit in Verilator and the simulator, 55
 two-column top-level tests on a flat Verilator model, 11 two-column tests in the simulator (nine
 copies with the region buffer checker bound, the two-column stress run and the testbench self-test),
-20 full-matrix top-level tests in the simulator, 2 full-matrix top-level tests in Verilator, and 9
-full-matrix target and stress runs in the simulator. `make test` builds one
-Verilator model per top, file list and build arguments. Builds and runs share `NPROC` slots, so the
-runner never starts more jobs than the machine has cores: a build takes one slot to verilate and half
-the slots to compile, a waiting build step starts before any waiting run, and runs start longest time
-limit first. The simulator compiles each test for itself, about 30 s of CPU time on the full matrix,
-because its random start state needs a compile per run, and it simulates each test on one thread.
-`build/test/times.txt` lists the wall and CPU seconds of every build and run.
+and 31 full-matrix tests on one Verilator model of the 32-column chip: 22 top-level tests and the 9
+target and stress runs.
 
-The figures below come from one `bash .ci/run` of this RTL and test list from a clean clone, run with
-`NPROC=5` on the 8-core machine while layout, synthesis and netlist runs of other work held the
-other cores (load average 10 to 40), so the wall times are above those of an idle machine. The
-two-column Verilator model was still compiled at -O0 in that run, and its 55 tests were run again at
--O1, the setting of the test list, on the otherwise idle machine.
+The full-matrix model is built once per `make test`, and each run gives it its seed and its random
+start state. The core column is verilated once as a hierarchical block. The checkers of
+`dv/tb/tb_chip.f` (periphery and end-of-column FIFOs) are bound in the top, and the core column
+checker of `dv/tb/tb_chip.lroc_ccol.f` is bound inside the block. A checker bound into the core
+column from the top's file list breaks the build, because the top is verilated against the block's
+generated wrapper, which has only the block's ports. The bind's connections to the column's internal
+nets then become implicit one-bit nets, and their width warnings stop the verilation, while the
+block's own verilation with the same bind passes. The test runner therefore adds a list
+`NAME.BLOCK.f`, next to the top list `NAME.f`, to the verilation of block `BLOCK` alone. With a
+second drain grant planted in a copy of the core column, `top_random_traffic` failed on this model
+at `a_one_grant` of the core column checker. The periphery checkers alone also built and linked with
+the full matrix, and ran `target_first_block_auto1` in about the CPU time of the unchecked model.
+
+The region buffer checker is not bound in the full-matrix model. Bound in all 12,288 regions, it
+made `target_first_block_auto1` take more than 830 s of CPU time against 58 s without it (the run
+was stopped there), and the block's compile 685 s against 233 s. It is bound in the nine
+two-column copies (`top2_sim_`) and the two-column stress run in the simulator, and in the region
+and core column unit tests.
+
+`make test` builds one Verilator model per top, file list and build arguments. Builds and runs
+share `NPROC` slots, one per core by default, so the runner never starts more jobs than the machine
+has cores, and a job starts whenever a slot is free and its memory fits. A waiting build step goes
+first, the model whose tests have the most time in their limits first. A build takes one slot to
+verilate and up to a quarter of the slots to compile, but a compile takes only the slots that are
+free, so it never waits for slots and never holds one back from a run. Runs whose model is built, or
+that need none, start longest time limit first. The simulator compiles each of its tests for
+itself, because its random start state needs a compile per run, and it simulates each test on one
+thread. `build/test/times.txt` lists the wall and CPU seconds and the peak memory of every build and
+run.
+
+The memory rule takes the peak resident memory of each kind of job, measured by the runner, and
+starts a job only while its peak and those of the running jobs fit in nine tenths of the memory.
+The peaks of the run below and the values of the rule are listed in the table.
+
+| Job | Largest peak measured (MB) | Rule (MB) |
+|---|---|---|
+| Verilation (core column unit bench) | 1,248 | 1,400 |
+| One C++ compile job (two-column model) | 2,364 | 2,600 |
+| Verilator run (`target_trailer`) | 161 | 200 |
+| Simulator run, two core columns or a unit (`top2_sim_readout_random_21`) | 1,641 | 1,800 |
+| Simulator run, full matrix (none in the list, `top_smoke` measured alone) | 2,240 | 4,096 |
+
+With 23 GB of memory the 8-core machine can hold a simulator run in every slot at once, and up to
+seven compile jobs.
+
+The figures below come from one `make test` of this RTL and test list with `NPROC=3` under `taskset`
+on the 8-core machine, while other work held the remaining cores (load average 7 to 18), so the wall
+times are above those of an idle machine. In that run a compile could still take half the slots, and
+the two-column model was still compiled wholly at -O1 (1,219 s of CPU time). Its 55 tests were run
+again on the current build, which took 806 s, with `NPROC=2`, and passed in 411 s of CPU time
+against 450 s.
 
 | Quantity | Figure | Target that measured it |
 |---|---|---|
-| Lint, elaboration check and proofs | 250 s, 45 s and 484 s | `make lint`, `make elab`, `make formal` |
-| Tests, 198 passed and 0 failed | 3,538 s, with 11,191 s of CPU time in the runs and 2,259 s in the 8 builds | `make test` |
-| Coverage | 3 s | `make coverage` |
-| The 55 two-column Verilator tests again, after the model moved from -O0 to -O1 | 55 passed, 352 s of CPU time in the runs against 3,635 s, and 1,416 s in the build against 485 s | `make test` with `TEST_FILTER` |
-| Planted faults, all 30 rows | 165 s, 27 killed and 3 proved equivalent, with each catching test's verdict on the unchanged RTL taken from the test run | `make mutants` |
-| `bash .ci/run`, whole | 75 minutes (4,487 s), with the stages above in that order | `make ci` |
+| Tests, 198 passed and 0 failed | 2,397 s, with 3,405 s of CPU time in the runs and 2,617 s in the 8 builds | `make test` |
+| Coverage of those runs | 100.0% of the lines and of the branches, 56 of 56 cover points hit, 132 instrumented runs | `make coverage` |
+| The 55 two-column Verilator tests on the current build | 55 passed, 411 s of CPU time in the runs and 806 s in the build | `make test` with `TEST_FILTER` |
 
-The CPU time of the test runs in the `bash .ci/run` falls into the groups below. The longest build is the core column unit
-bench (828 s of CPU time), and the longest run `target_trailer` (1,198 s).
+The CPU time of the test runs in that `make test` falls into the groups below. The longest build is
+the two-column model (1,219 s of CPU time, 806 s now), and the longest run `target_trailer` (675 s,
+against 1,198 s in the simulator).
 
 | Group | Runs | CPU time (s) |
 |---|---|---|
-| Full-matrix target and stress runs in the simulator | 9 | 3,706 |
-| Two-column tests in Verilator with coverage, at -O0 (352 s at -O1) | 55 | 3,635 |
-| Full-matrix top-level tests in the simulator, with the self-test | 21 | 2,365 |
-| Unit tests in Verilator | 77 | 715 |
-| Two-column tests in the simulator, with the two-column stress run | 10 | 566 |
-| Full-matrix tests in Verilator | 2 | 138 |
-| Unit tests in the simulator | 24 | 64 |
-
-A 2-core machine has not run the suite. With the two-column model at -O1, the CPU time of the tests
-and builds comes to about 11,100 s, about 93 minutes divided over two cores before lint, the proofs
-and the planted faults, so `bash .ci/run` there would come close to CI's 120 minutes and above its
-100-minute aim (see the known issues).
+| Full-matrix target and stress runs in Verilator | 9 | 1,630 |
+| Unit tests in Verilator | 77 | 588 |
+| Two-column tests in Verilator with coverage | 55 | 450 |
+| Full-matrix top-level tests in Verilator | 22 | 357 |
+| Two-column tests in the simulator, with the stress run and the self-test | 11 | 342 |
+| Unit tests in the simulator | 24 | 38 |
 
 ## Faults planted for test
 
@@ -363,16 +395,12 @@ Every feature not yet built, test not yet passing and check not yet run is liste
 - The synthesis tool's estimate of the layout shows the core column run missing `clk_per` by 53 ps at
   its ports, where the timing report of the same run shows +398.3 ps and the routed column +117.8 ps
   at WC.
-- CI has not been run on a 2-core machine, and by the CPU time of the 8-core run it would take about
-  100 to 120 minutes there, above the 100-minute aim and close to CI's limit of 120. Nor has it been
-  timed on an idle 8-core machine: its one run here took 75 minutes with five jobs beside other
-  work, against the 30-minute aim. The tests and builds take about 11,100 s of CPU time with the
-  two-column model at -O1. Running each simulator test on one thread, counting builds against the
-  cores, taking coverage from the test runs, letting the planted faults reuse the tests' verdicts and
-  catch in the simulator, and compiling the two-column model at -O1 were the steps taken. The
-  largest remaining cost is the 29 full-matrix runs in the simulator (6,071 s). The full-matrix
-  Verilator model ran a random traffic test in 87 s of CPU time against 345 s in the simulator, but
-  binds none of the checkers.
+- CI has not yet been timed from a clean clone on two cores or on the idle 8-core machine with the
+  full-matrix tests in Verilator. The one `make test` of the suite section took 6,022 s of CPU time
+  in its builds and runs, about 50 minutes over two cores before lint, the proofs and the planted
+  faults. The largest remaining costs are the full-matrix target and stress runs (1,630 s, of which
+  `target_trailer` alone took 675 s) and the builds of the two-column model (806 s) and of the core
+  column unit bench (632 s).
 - The core column's layout meets timing only because its `clk_per` ports count from the clock at a
   register of the column base, and not from an ideal clock at the port as in `syn/lroc_ccol.sdc`. The
   column's clock tree takes 610 to 1,139 ps at WC across its 470 x 702 um die, so the chip's clock
@@ -392,10 +420,10 @@ Every feature not yet built, test not yet passing and check not yet run is liste
   first crossing, `TIMEOUT` 0, and a builder that takes and ends events within a few cycles. The
   equivalence proof of m05 assumes that resets change only at a crossing edge, as `lroc_rst` makes
   them.
-- The checkers are not bound in the full-matrix Verilator runs (`top_v_*`), because the checker bound
-  into the separately verilated core column cannot reach its signals. The region-buffer checker is
-  bound in the 2-column simulator runs and the unit tests only, because the simulator did not reach
-  the first crossing with it bound into 12,288 regions.
+- The region-buffer checker is not bound in the full-matrix Verilator model, where it made a
+  target run take over fourteen times its CPU time. It is bound in the two-column simulator runs and
+  the region and core column unit tests only (see the suite section). The simulator did not reach the
+  first crossing with it bound into 12,288 regions.
 - The marker-error flag has no cause that the ports can produce, so no top-level test raises it (the
   builder's unit tests do). `CNT_BUSY` and `CNT_STALL` are compared with the model only where the
   model predicts them.
