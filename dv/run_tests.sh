@@ -24,7 +24,7 @@ start=$SECONDS
 # seen before. A job starts only while its peak and those of the running jobs
 # fit in nine tenths of the machine's memory.
 mem_verilate=1400         # one verilation, core column unit bench 1,248
-mem_compile=2600          # one C++ compile job, two-column model 2,364
+mem_compile=4000          # one C++ compile job, core column bench as one file 3,697
 mem_verilator=200         # one Verilator run, target_trailer 161
 mem_sim=1800              # one simulator run on two core columns, 1,641
 mem_sim_matrix=4096       # one simulator run on the full matrix
