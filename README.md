@@ -185,11 +185,11 @@ three for each bit.
 | Trigger table, 2 slots and 1 column: a Requested slot is read within 8 crossings and a Reading slot freed within 6, while drains close within 2 crossings and the builder takes and ends events in time | proved (PDR with five invariants, about 65 s) | `make formal` |
 | End-of-column FIFO, 4 hit words and 2 markers: words leave in order and once, markers behind their hits | proved (k-induction) | `make formal` |
 
-The model times come from one run on three cores of a machine loaded by other jobs, where the
-same two models took 21 s and 104 s before, so the `drain_pipeline` run used 245 s of the 300 s
-limit of `make model`. The proofs passed in the `make ci` run of the suite section. The sizes,
-engines and assumptions of each proof are given in `doc/design.rst` section 5. Each property is
-also a concurrent assertion of its bound checker, which runs in the simulator.
+The model times come from one run on three cores of a machine loaded by other jobs, where the same
+two models took 21 s and 104 s before, so the `drain_pipeline` run used 245 s of the 300 s limit of
+`make model`. The proofs passed in the two-core `bash .ci/run` of the suite section. The sizes,
+engines and assumptions of each proof are given in `doc/design.rst` section 5. Each property is also
+a concurrent assertion of its bound checker, which runs in the simulator.
 
 ### Layout
 
@@ -261,8 +261,8 @@ listed with its reason in `dv/coverage/exclusions.txt`.
 The unit tests and the two-column tests feed the figures. The two-column tests run on one flat
 Verilator model with every checker of `dv/tb/tb_matrix.f` bound, which leaves out the region buffer
 checker, so that checker is exercised at the top level by the nine `top2_sim_` copies in the
-simulator and at unit level by the region and core column tests. The figures below come from the
-`make test` of the suite section. The cover points and the test that first reached each are listed
+simulator and at unit level by the region and core column tests. The figures below come from both
+test runs of the suite section. The cover points and the test that first reached each are listed
 in section 6.4 of `doc/design.rst`.
 
 | Quantity | Figure | Target |
@@ -292,7 +292,9 @@ block's own verilation with the same bind passes. The test runner therefore adds
 `NAME.BLOCK.f`, next to the top list `NAME.f`, to the verilation of block `BLOCK` alone. With a
 second drain grant planted in a copy of the core column, `top_random_traffic` failed on this model
 at `a_one_grant` of the core column checker. The periphery checkers alone also built and linked with
-the full matrix, and ran `target_first_block_auto1` in about the CPU time of the unchecked model.
+the full matrix, and ran `target_first_block_auto1` in about the CPU time of the unchecked model. A
+two-column hierarchical model with the same checkers also built, linked and passed
+`top2_readout_windows`, so an earlier failure of such a model to link did not recur.
 
 The region buffer checker is not bound in the full-matrix model. Bound in all 12,288 regions, it
 made `target_first_block_auto1` take more than 830 s of CPU time against 58 s without it (the run
@@ -313,44 +315,57 @@ run.
 
 The memory rule takes the peak resident memory of each kind of job, measured by the runner, and
 starts a job only while its peak and those of the running jobs fit in nine tenths of the memory.
-The peaks of the run below and the values of the rule are listed in the table.
+The largest peaks of the two runs below and the values of the rule are listed in the table.
 
 | Job | Largest peak measured (MB) | Rule (MB) |
 |---|---|---|
 | Verilation (core column unit bench) | 1,248 | 1,400 |
-| One C++ compile job (two-column model) | 2,364 | 2,600 |
+| One C++ compile job (core column unit bench compiled as one file, on two cores) | 3,697 | 4,000 |
 | Verilator run (`target_trailer`) | 161 | 200 |
 | Simulator run, two core columns or a unit (`top2_sim_readout_random_21`) | 1,641 | 1,800 |
 | Simulator run, full matrix (none in the list, `top_smoke` measured alone) | 2,240 | 4,096 |
 
 With 23 GB of memory the 8-core machine can hold a simulator run in every slot at once, and up to
-seven compile jobs.
+five compile jobs. The two-core run still had 2,600 MB for a compile job, which on two slots held
+back no job.
 
-The figures below come from one `make test` of this RTL and test list with `NPROC=3` under `taskset`
-on the 8-core machine, while other work held the remaining cores (load average 7 to 18), so the wall
-times are above those of an idle machine. In that run a compile could still take half the slots, and
-the two-column model was still compiled wholly at -O1 (1,219 s of CPU time). Its 55 tests were run
-again on the current build, which took 806 s, with `NPROC=2`, and passed in 411 s of CPU time
-against 450 s.
+A `bash .ci/run` of this test list from a clean clone of the branch, held to cores 0 and 1 of the
+8-core machine (`taskset -c 0,1` with `NPROC=2`), passed every stage in 50 minutes, within the
+90-minute aim for a 2-core machine. The stages took the times below.
+
+| Quantity | Figure | Target that measured it |
+|---|---|---|
+| Lint, elaboration check and proofs | 37 s, 9 s and 82 s | `make lint`, `make elab`, `make formal` |
+| Tests, 198 passed and 0 failed | 2,667 s, with 3,111 s of CPU time in the runs and 2,206 s in the 8 builds | `make test` |
+| Coverage | 100.0% of the lines and of the branches, 56 of 56 cover points hit, 132 instrumented runs, 3 s | `make coverage` |
+| Planted faults, all 30 rows | 201 s, 27 killed and 3 proved equivalent | `make mutants` |
+| `bash .ci/run`, whole | 50 minutes (2,999 s) on two cores | `make ci` |
+
+The CPU time of its test runs falls into the groups below. The longest builds are the core column
+unit bench (743 s of CPU time) and the two-column model (732 s), and the longest run
+`target_trailer` (780 s, against 1,198 s in the simulator before).
+
+| Group | Runs | CPU time (s) |
+|---|---|---|
+| Full-matrix target and stress runs in Verilator | 9 | 1,645 |
+| Unit tests in Verilator | 77 | 493 |
+| Two-column tests in Verilator with coverage | 55 | 406 |
+| Full-matrix top-level tests in Verilator | 22 | 307 |
+| Two-column tests in the simulator, with the stress run and the self-test | 11 | 230 |
+| Unit tests in the simulator | 24 | 30 |
+
+The figures below come from an earlier `make test` of this RTL and test list with `NPROC=3` under
+`taskset` on the 8-core machine, while other work held the remaining cores (load average 7 to 18),
+so the wall times are above those of an idle machine. In that run a compile could still take half
+the slots, and the two-column model was still compiled wholly at -O1 (1,219 s of CPU time). Its 55
+tests were run again on the current build, which took 806 s, with `NPROC=2`, and passed in 411 s of
+CPU time against 450 s.
 
 | Quantity | Figure | Target that measured it |
 |---|---|---|
 | Tests, 198 passed and 0 failed | 2,397 s, with 3,405 s of CPU time in the runs and 2,617 s in the 8 builds | `make test` |
 | Coverage of those runs | 100.0% of the lines and of the branches, 56 of 56 cover points hit, 132 instrumented runs | `make coverage` |
 | The 55 two-column Verilator tests on the current build | 55 passed, 411 s of CPU time in the runs and 806 s in the build | `make test` with `TEST_FILTER` |
-
-The CPU time of the test runs in that `make test` falls into the groups below. The longest build is
-the two-column model (1,219 s of CPU time, 806 s now), and the longest run `target_trailer` (675 s,
-against 1,198 s in the simulator).
-
-| Group | Runs | CPU time (s) |
-|---|---|---|
-| Full-matrix target and stress runs in Verilator | 9 | 1,630 |
-| Unit tests in Verilator | 77 | 588 |
-| Two-column tests in Verilator with coverage | 55 | 450 |
-| Full-matrix top-level tests in Verilator | 22 | 357 |
-| Two-column tests in the simulator, with the stress run and the self-test | 11 | 342 |
-| Unit tests in the simulator | 24 | 38 |
 
 ## Faults planted for test
 
@@ -395,12 +410,11 @@ Every feature not yet built, test not yet passing and check not yet run is liste
 - The synthesis tool's estimate of the layout shows the core column run missing `clk_per` by 53 ps at
   its ports, where the timing report of the same run shows +398.3 ps and the routed column +117.8 ps
   at WC.
-- CI has not yet been timed from a clean clone on two cores or on the idle 8-core machine with the
-  full-matrix tests in Verilator. The one `make test` of the suite section took 6,022 s of CPU time
-  in its builds and runs, about 50 minutes over two cores before lint, the proofs and the planted
-  faults. The largest remaining costs are the full-matrix target and stress runs (1,630 s, of which
-  `target_trailer` alone took 675 s) and the builds of the two-column model (806 s) and of the core
-  column unit bench (632 s).
+- CI has not been timed on the idle 8-core machine with the full-matrix tests in Verilator. On two
+  cores of the 8-core machine `bash .ci/run` took 50 minutes (see the suite section), of which the
+  tests took 44 minutes. The largest remaining costs are the full-matrix target and stress runs
+  (1,645 s of CPU time, `target_trailer` alone 780 s) and the builds of the core column unit bench
+  (743 s) and of the two-column model (732 s).
 - The core column's layout meets timing only because its `clk_per` ports count from the clock at a
   register of the column base, and not from an ideal clock at the port as in `syn/lroc_ccol.sdc`. The
   column's clock tree takes 610 to 1,139 ps at WC across its 470 x 702 um die, so the chip's clock
