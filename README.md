@@ -304,8 +304,9 @@ and core column unit tests.
 
 `make test` builds one Verilator model per top, file list and build arguments. Builds and runs
 share `NPROC` slots, one per core by default, so the runner never starts more jobs than the machine
-has cores, and a job starts whenever a slot is free and its memory fits. A waiting build step goes
-first, the model whose tests have the most time in their limits first. A build takes one slot to
+has cores, and a job starts whenever a slot is free and its memory fits. A free slot goes to a
+waiting build step first, the model whose tests have the most time in their limits first, and
+otherwise to a run. A build takes one slot to
 verilate and up to a quarter of the slots to compile, but a compile takes only the slots that are
 free, so it never waits for slots and never holds one back from a run. Runs whose model is built, or
 that need none, start longest time limit first. The simulator compiles each of its tests for
