@@ -180,17 +180,17 @@ Kind     Name        Record
                      end-of-column hit word in 31:0. Length 0.
 1        Header      The 45-bit header left-aligned in 50:6, so the format flag is bit 6. Length 45.
 2        Trailer     The trailer left-aligned in 50:0, 35 or 51 bits as its length gives.
-3        Row end     Tree-format events only. Bit 0 is set when the walk ends a core column (an end
-                     marker, also one of another tag), bit 1 when the hit cap is reached. Both are set
-                     when the two fall in one cycle. Length 0.
+3        Row end     Tree-format events only. Bit 0 is set when the walk has ended a core column (an
+                     end marker, also one of another tag), bit 1 when the hit cap has been reached.
+                     Both are set when the two are pending together. Length 0.
 ======== =========== ==================================================================================
 
-In a tree-format event the walk ends a core column only in a cycle in which the item FIFO has room,
-so every column end writes its row end. The cap's row end is written in the first cycle in which the
-sent count equals the cap, or the walk stops until the FIFO has room for it. Columns passed by the
-empty-column scan hold no hit and write no row end. An event closed by a matrix reset writes no
-further row end, since its trailer ends the row. Region-format events write no row end, and their
-walk is the same as in release 1.0.
+In a tree-format event a column end and the cap set a pending row-end flag, and the row-end item is
+written from that flag in a later cycle, before any further hit or the trailer, so the marker compare
+does not reach the item FIFO's write in the same cycle. The walk waits while the flag is set. Columns
+passed by the empty-column scan hold no hit and set no flag. A pending row end is still written
+before the trailer of an event closed by a matrix reset. Region-format events write no row end, and
+their walk is the same as in release 1.0.
 
 A packer item is 74 bits: kind (73:72), a continuation flag (71), length (70:64) and record (63:0).
 Hit items of region-format events pass unchanged, with the builder item's record in 50:0, and the
@@ -257,7 +257,9 @@ clears.
 
 The encoder has four registered stages, listed below. Every stage holds its item until the next
 stage can take it, and the octet stage holds a record of more than 64 bits until both of its
-parts have left.
+parts have left. An item offered while the input stage is held waits in a skid register in front of
+it, so the encoder's ready is a flop. The ready chain back from the packer therefore ends inside the
+encoder and never reaches the held item or the builder's item FIFO.
 
 =========== =======================================================================================
 Stage       Work done on the stage's registers
@@ -273,8 +275,8 @@ Output      Packer item
 A node code is formed from the node's two halves and the codes of its children, which are shifted
 behind it by their lengths, so no stage searches the map. An item taken in cycle ``t`` is offered to
 the packer in cycle ``t + 5`` when nothing waits ahead of it. The records of a row leave from four
-cycles after the held item ended the row. A periphery reset clears the held item, the accumulators
-and the stage valid flags, and nothing is sent.
+cycles after the held item ended the row. A periphery reset clears the held item, the accumulators,
+the skid register and the stage valid flags, and nothing is sent.
 
 4 Protocol models
 =================

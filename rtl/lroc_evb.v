@@ -88,6 +88,8 @@ module lroc_evb #(
   reg                             tree_next;
   reg                             cap_ended_reg;
   reg                             cap_ended_next;
+  reg     [                  1:0] end_pend_reg;
+  reg     [                  1:0] end_pend_next;
   reg     [            N_COL-1:0] skip_reg;
   reg     [            N_COL-1:0] skip_next;
   reg                             cap_drop_reg;
@@ -238,11 +240,8 @@ module lroc_evb #(
   reg              capped_now;
   reg              tag_bad;
   reg              col_end;
-  reg              end_room;
   reg              cap_end_due;
-  reg              row_end_col;
-  reg              row_end_cap;
-  reg  [REC_W-1:0] row_end_rec;
+  reg              end_write;
   reg              advance;
   wire             ev_done;
 
@@ -261,6 +260,7 @@ module lroc_evb #(
     wide_next       = wide_reg;
     tree_next       = tree_reg;
     cap_ended_next  = cap_ended_reg;
+    end_pend_next   = end_pend_reg;
     cap_drop_next   = 1'b0;
     marker_err_next = 1'b0;
     trunc_next      = 1'b0;
@@ -275,13 +275,11 @@ module lroc_evb #(
     tag_bad         = mk_valid_cur & (mk_tag_cur != tag_reg);
     col_end         = mk_valid_cur & ~tag_bad & (count_reg >= mk_hits_cur);
 
-    // A tree-format event ends its rows with row-end items, so a column end
-    // and the cap wait for room in the item queue.
-    end_room        = ~tree_reg | item_ready;
+    // A tree-format event ends its rows with row-end items. The causes are
+    // collected in a flop and written in a later cycle, before any further
+    // item of the event, so the marker compare stays off the queue's write.
     cap_end_due     = tree_reg & capped_now & ~cap_ended_reg;
-    row_end_col     = 1'b0;
-    row_end_cap     = 1'b0;
-    row_end_rec     = {REC_W{1'b0}};
+    end_write       = (end_pend_reg != 2'b00) & item_ready;
 
     case (state_reg)
       ST_IDLE: begin
@@ -292,6 +290,7 @@ module lroc_evb #(
           wide_next      = (s_ev_desc[`LROC_EVD_WINDOW] != {`LROC_OFFSET_W{1'b0}});
           tree_next      = cfg_tree_format;
           cap_ended_next = 1'b0;
+          end_pend_next  = 2'b00;
           cap_next       = cfg_hit_cap;
           cur_next       = {COL_W{1'b0}};
           count_next     = {`LROC_HITCNT_W{1'b0}};
@@ -315,11 +314,21 @@ module lroc_evb #(
           cap_drop_next = 1'b1;
         end
 
+        if (cap_end_due) begin
+          cap_ended_next = 1'b1;
+          end_pend_next[`LROC_ROWEND_CAP] = 1'b1;
+        end
+
         if (s_ev_close) begin
           mreset_next = 1'b1;
           state_next  = ST_TRAILER;
-        end else if (cap_end_due && !item_ready) begin
-          // the walk waits until the cap's row end fits
+        end else if (end_pend_reg != 2'b00) begin
+          // the pending row end goes first
+          if (end_write) begin
+            item_valid    = 1'b1;
+            item_data     = {`LROC_ITEM_ROWEND, {LEN_W{1'b0}}, {(REC_W - 2) {1'b0}}, end_pend_reg};
+            end_pend_next = cap_end_due ? (2'b01 << `LROC_ROWEND_CAP) : 2'b00;
+          end
         end else if (skip_reg[cur_reg]) begin
           mk_pop     = scan_pop & s_mk_valid;
           count_next = {`LROC_HITCNT_W{1'b0}};
@@ -331,19 +340,15 @@ module lroc_evb #(
         end else if (tag_bad) begin
           // A foreign marker is consumed so that a stale one cannot block the
           // column for every later event.
-          if (end_room) begin
-            mk_pop[cur_reg] = 1'b1;
-            merr_next       = 1'b1;
-            marker_err_next = 1'b1;
-            advance         = 1'b1;
-          end
+          mk_pop[cur_reg] = 1'b1;
+          merr_next       = 1'b1;
+          marker_err_next = 1'b1;
+          advance         = 1'b1;
         end else if (col_end) begin
-          if (end_room) begin
-            mk_pop[cur_reg] = 1'b1;
-            trunc_cnt_next  = trunc_sum[`LROC_TRUNC_CNT_W] ? TRUNC_MAX :
-                                                             trunc_sum[`LROC_TRUNC_CNT_W-1:0];
-            advance = 1'b1;
-          end
+          mk_pop[cur_reg] = 1'b1;
+          trunc_cnt_next  = trunc_sum[`LROC_TRUNC_CNT_W] ? TRUNC_MAX :
+                                                           trunc_sum[`LROC_TRUNC_CNT_W-1:0];
+          advance = 1'b1;
         end else if (hit_valid_cur && capped_now) begin
           hit_pop[cur_reg] = 1'b1;
           count_next       = count_reg + 1'b1;
@@ -374,21 +379,20 @@ module lroc_evb #(
           end
         end
 
-        // row ends, one item when both fall in one cycle
-        row_end_col = tree_reg & advance;
-        row_end_cap = cap_end_due & item_ready & ~s_ev_close;
-        row_end_rec[`LROC_ROWEND_COLUMN] = row_end_col;
-        row_end_rec[`LROC_ROWEND_CAP] = row_end_cap;
-        if (row_end_col || row_end_cap) begin
-          item_valid     = 1'b1;
-          item_data      = {`LROC_ITEM_ROWEND, {LEN_W{1'b0}}, row_end_rec};
-          cap_ended_next = cap_ended_reg | row_end_cap;
+        if (tree_reg && advance) begin
+          end_pend_next[`LROC_ROWEND_COLUMN] = 1'b1;
         end
       end
 
       ST_TRAILER: begin
         mreset_next = mreset_flag;
-        if (item_ready) begin
+        if (end_pend_reg != 2'b00) begin
+          if (end_write) begin
+            item_valid    = 1'b1;
+            item_data     = {`LROC_ITEM_ROWEND, {LEN_W{1'b0}}, {(REC_W - 2) {1'b0}}, end_pend_reg};
+            end_pend_next = 2'b00;
+          end
+        end else if (item_ready) begin
           item_valid = 1'b1;
           item_data = {
             `LROC_ITEM_TRAILER, trunc_flag ? TRAILER_TRUNC_LEN : TRAILER_LEN, trailer_rec
@@ -446,6 +450,7 @@ module lroc_evb #(
       wide_reg       <= 1'b0;
       tree_reg       <= 1'b0;
       cap_ended_reg  <= 1'b0;
+      end_pend_reg   <= 2'b00;
       skip_reg       <= {N_COL{1'b0}};
       cap_drop_reg   <= 1'b0;
       marker_err_reg <= 1'b0;
@@ -465,6 +470,7 @@ module lroc_evb #(
       wide_reg       <= wide_next;
       tree_reg       <= tree_next;
       cap_ended_reg  <= cap_ended_next;
+      end_pend_reg   <= end_pend_next;
       skip_reg       <= skip_next;
       cap_drop_reg   <= cap_drop_next;
       marker_err_reg <= marker_err_next;
@@ -567,7 +573,9 @@ module lroc_evb #(
 
   assign tree_in_valid = queue_valid & ~route_reg[0];
   assign queue_ready = route_reg[0] ? pack_ready : tree_in_ready;
-  assign tree_out_ready = pack_ready & ~direct;
+  // A direct item is at the head only while the tree unit is empty, so its
+  // output needs no gate here and its ready chain stays off the route.
+  assign tree_out_ready = pack_ready;
   assign pack_valid = direct | tree_out_valid;
   assign pack_data = route_reg[0] ?
       {queue_kind, 1'b0, 1'b0, queue_data[`LROC_ITEM_LEN], direct_rec} : tree_out_data;

@@ -80,7 +80,77 @@ module lroc_evb_tree_enc (
   assign octet_free  = ~octet_valid_reg | octet_leave;
   assign quad_free   = ~quad_valid_reg | octet_free;
   assign in_free     = ~in_valid_reg | quad_free;
-  assign s_rec_ready = in_free;
+
+  // ---------------------------------------------------------------------------
+  // Input skid
+  // ---------------------------------------------------------------------------
+  // An item offered while the input stage is held waits here, so the input
+  // ready comes from a flop and the tree unit's hold does not wait on the
+  // stage chain back from the packer.
+  reg                       skid_valid_reg;
+  reg                       skid_pass_reg;
+  reg  [        KIND_W-1:0] skid_kind_reg;
+  reg  [         LEN_W-1:0] skid_len_reg;
+  reg  [        BODY_W-1:0] skid_body_reg;
+  reg  [        LEAVES-1:0] skid_map_reg;
+  reg                       skid_delta_reg;
+  reg                       skid_wide_reg;
+  reg  [  `LROC_CCOL_W-1:0] skid_col_reg;
+  reg  [  `LROC_RROW_W-1:0] skid_row_reg;
+  reg  [ `LROC_DELTA_W-1:0] skid_diff_reg;
+  reg  [`LROC_OFFSET_W-1:0] skid_offset_reg;
+  wire                      src_valid;
+  wire                      src_pass;
+  wire [        KIND_W-1:0] src_kind;
+  wire [         LEN_W-1:0] src_len;
+  wire [        BODY_W-1:0] src_body;
+  wire [        LEAVES-1:0] src_map;
+  wire                      src_delta;
+  wire                      src_wide;
+  wire [  `LROC_CCOL_W-1:0] src_col;
+  wire [  `LROC_RROW_W-1:0] src_row;
+  wire [ `LROC_DELTA_W-1:0] src_diff;
+  wire [`LROC_OFFSET_W-1:0] src_offset;
+
+  assign s_rec_ready = ~skid_valid_reg;
+  assign src_valid = skid_valid_reg | s_rec_valid;
+  assign src_pass = skid_valid_reg ? skid_pass_reg : s_rec_pass;
+  assign src_kind = skid_valid_reg ? skid_kind_reg : s_rec_kind;
+  assign src_len = skid_valid_reg ? skid_len_reg : s_rec_len;
+  assign src_body = skid_valid_reg ? skid_body_reg : s_rec_body;
+  assign src_map = skid_valid_reg ? skid_map_reg : s_rec_map;
+  assign src_delta = skid_valid_reg ? skid_delta_reg : s_rec_delta;
+  assign src_wide = skid_valid_reg ? skid_wide_reg : s_rec_wide;
+  assign src_col = skid_valid_reg ? skid_col_reg : s_rec_col;
+  assign src_row = skid_valid_reg ? skid_row_reg : s_rec_row;
+  assign src_diff = skid_valid_reg ? skid_diff_reg : s_rec_diff;
+  assign src_offset = skid_valid_reg ? skid_offset_reg : s_rec_offset;
+
+  always @(posedge clk_per) begin
+    if (rst_per) begin
+      skid_valid_reg <= 1'b0;
+    end else if (skid_valid_reg) begin
+      skid_valid_reg <= ~in_free;
+    end else begin
+      skid_valid_reg <= s_rec_valid & ~in_free;
+    end
+  end
+
+  always @(posedge clk_per) begin
+    if (!skid_valid_reg) begin
+      skid_pass_reg <= s_rec_pass;
+      skid_kind_reg <= s_rec_kind;
+      skid_len_reg <= s_rec_len;
+      skid_body_reg <= s_rec_body;
+      skid_map_reg <= s_rec_map;
+      skid_delta_reg <= s_rec_delta;
+      skid_wide_reg <= s_rec_wide;
+      skid_col_reg <= s_rec_col;
+      skid_row_reg <= s_rec_row;
+      skid_diff_reg <= s_rec_diff;
+      skid_offset_reg <= s_rec_offset;
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // Input stage
@@ -99,17 +169,17 @@ module lroc_evb_tree_enc (
 
   always @(posedge clk_per) begin
     if (in_free) begin
-      in_pass_reg   <= s_rec_pass;
-      in_kind_reg   <= s_rec_kind;
-      in_len_reg    <= s_rec_len;
-      in_body_reg   <= s_rec_body;
-      in_map_reg    <= s_rec_map;
-      in_delta_reg  <= s_rec_delta;
-      in_wide_reg   <= s_rec_wide;
-      in_col_reg    <= s_rec_col;
-      in_row_reg    <= s_rec_row;
-      in_diff_reg   <= s_rec_diff;
-      in_offset_reg <= s_rec_offset;
+      in_pass_reg   <= src_pass;
+      in_kind_reg   <= src_kind;
+      in_len_reg    <= src_len;
+      in_body_reg   <= src_body;
+      in_map_reg    <= src_map;
+      in_delta_reg  <= src_delta;
+      in_wide_reg   <= src_wide;
+      in_col_reg    <= src_col;
+      in_row_reg    <= src_row;
+      in_diff_reg   <= src_diff;
+      in_offset_reg <= src_offset;
     end
   end
 
@@ -402,7 +472,7 @@ module lroc_evb_tree_enc (
       octet_half_reg  <= 1'b0;
       out_valid_reg   <= 1'b0;
     end else begin
-      if (in_free) in_valid_reg <= s_rec_valid;
+      if (in_free) in_valid_reg <= src_valid;
       if (quad_free) quad_valid_reg <= in_valid_reg;
       if (octet_free) octet_valid_reg <= quad_valid_reg;
       if (octet_leave) begin
@@ -415,7 +485,7 @@ module lroc_evb_tree_enc (
   end
 
   assign m_item_valid = out_valid_reg;
-  assign busy = in_valid_reg | quad_valid_reg | octet_valid_reg | out_valid_reg;
+  assign busy = skid_valid_reg | in_valid_reg | quad_valid_reg | octet_valid_reg | out_valid_reg;
   assign m_item_data = out_data_reg;
 
 endmodule
