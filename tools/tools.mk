@@ -180,7 +180,7 @@ NET_SOURCES  := $(wildcard rtl/*.v rtl/*.vh rtl/lib/*.v) $(LIST_chip) $(LIST_lay
                 syn/lroc.sdc syn/lroc_ccol.sdc syn/lroc_region.sdc tools/synth.tcl
 NET_CELL_DIR := $(FLOW_HOME)/platforms/asap7/verilog/stdcell
 NET_CELLS    := $(wildcard $(NET_CELL_DIR)/*RVT*.v) $(NET_CELL_DIR)/empty.v
-NET_CHECKS   := netlist netlist-equiv netlist-test netlist-xstart netlist-upset \
+NET_CHECKS   := netlist netlist-equiv netlist-test netlist-tree netlist-xstart netlist-upset \
                 netlist-desync netlist-resync
 
 NET_RUN = TMPDIR=/tmp SYN_STAGES=$(abspath $(NET_DIR))/stages \
@@ -282,6 +282,13 @@ netlist-test: $(NET_NETLIST)
 	@bash tools/netlist_sim.sh netlist-test $(NET_DIR)/sim/test.log $(NET_TEST_LIMIT) \
 	  $(NET_DIR)/results/netlist-test.txt -- \
 	  $(NET_SIM) --seed 11 +TEST=windows +SEED=11 +seed=11
+
+# the tree format's directed test, top2_tree_offsets of dv/tests.list
+netlist-tree: $(NET_NETLIST)
+	@mkdir -p $(NET_DIR)/results
+	@bash tools/netlist_sim.sh netlist-tree $(NET_DIR)/sim/tree.log $(NET_TEST_LIMIT) \
+	  $(NET_DIR)/results/netlist-tree.txt -- \
+	  $(NET_SIM) --seed 43 +TEST=tree_offsets +SEED=43 +seed=43
 
 netlist-xstart: $(NET_NETLIST)
 	@mkdir -p $(NET_DIR)/results
