@@ -5,6 +5,13 @@
 // header length with the format flag (section 6.2)
 localparam int LROC_HEADER_LEN = 45;
 
+// A conditional of two string literals is padded to the longer one, so the
+// name is chosen in an if.
+function automatic string format_name(bit tree);
+  if (tree) return "tree";
+  return "region";
+endfunction
+
 // -----------------------------------------------------------------------------
 // Event as seen at the lanes, or as predicted
 // -----------------------------------------------------------------------------
@@ -90,7 +97,7 @@ class lroc_event_rec;
 
   function string show_header();
     return $sformatf("ev%0d bc%0d tag%0d win%0d flags%b %s", evcnt, bcnt, tag, window, hflags,
-                     tree ? "tree" : "region");
+                     format_name(tree));
   endfunction
 
   function string show_trailer();

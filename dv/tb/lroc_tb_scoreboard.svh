@@ -197,11 +197,11 @@ class lroc_scoreboard;
     model.format_range(from, last, may_region, may_tree);
     if (got.tree ? !may_tree : !may_region)
       lroc_report::error($sformatf("%s: %s format, FORMAT was %0d from crossing %0d to %0d", who,
-                                   got.tree ? "tree" : "region", !got.tree, from, last));
+                                   format_name(got.tree), !got.tree, from, last));
     if (format_seen && got.tree != format_prev &&
         !model.format_written(got.tree, format_prev_from, last))
       lroc_report::error($sformatf("%s: %s format after the other, with no write between", who,
-                                   got.tree ? "tree" : "region"));
+                                   format_name(got.tree)));
     format_seen      = 1'b1;
     format_prev      = got.tree;
     format_prev_from = from;

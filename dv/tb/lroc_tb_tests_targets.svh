@@ -112,7 +112,7 @@ virtual class lroc_target_test extends lroc_test;
              occupancy, window, lanes, request_mode ? "request" : "automatic", latency,
              trigger_at.size(), env.sb.kept_events.size(), env.sb.hits_checked);
     $display("FIGURE event_size format=%s occupancy=%0d window=%0d mean_bits=%0.1f events=%0d",
-             tree_format ? "tree" : "region", occupancy, window, mean_event_bits(),
+             format_name(tree_format), occupancy, window, mean_event_bits(),
              env.sb.kept_events.size());
   endfunction
 
