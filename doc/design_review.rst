@@ -126,3 +126,39 @@ The cases found by reading the plan a second time are listed below.
      - high
      - Reset pins are caught by asynchronously cleared flops in ``clk_bx`` and every internal reset lasts at least two crossings in both domains (interface 3.2).
      - ``top2_err_short_reset_per``, ``top2_err_short_reset_bx``, ``top_err_short_reset_per`` and ``top_err_short_reset_bx`` (a 1 ns pulse between clock edges on each pin).
+
+1.3 Tree format review
+----------------------
+
+The plan of the tree-record format was reviewed in the same way before its design work. The findings
+are numbered on from the first review and listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 3 30 7 30 30
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - 12
+     - Lane idle, four-crossing window, the first row of the first column hit in all four regions in all four crossings: 16 words drain one per crossing and the row ends only with the 17th, so the header's block leaves about 18 crossings after the frame.
+     - high
+     - While the block that holds the header is open and no record is on its way, a row also ends whenever its column has no further word waiting. A row and offset can then appear in several records, the later with row delta 0 (interface 6.6).
+     - ``target_tree_first_row`` (the directed 16-word first row on the full matrix) and the four ``target_tree_first_block_*`` runs. ``tree_row_ends`` and ``evb_tree_col_empty`` require the early row end and its first record in the header's block.
+   * - 13
+     - A stamp upset and a BCR reload leave two entries of one region with one stamp. Both take the same tag and offset, the second word is ORed into the accumulator, and one hit vanishes while the trailer counts two.
+     - high
+     - Each offset accumulator keeps a region-present vector, and a word of a region already present ends the row. The proof ``tree_count`` shows that no record holds a region twice.
+     - ``top2_tree_stamp`` (forced stamp offset and BCR reload with hits on both sides, compared with the model), ``tree_row_ends`` and ``tree_windows`` (repeated region), ``make formal`` (``tree_count``).
+   * - 14
+     - A periphery reset with two accumulators full flushes records into a packer in reset, or after the reset with no header in front of them.
+     - medium
+     - A periphery reset clears the accumulators, the held word and the encoder pipeline and emits nothing (design 3.7).
+     - ``top2_tree_reset_periphery`` (reset in the middle of a row, trigger in the first crossing after it), ``tree_reset_periph`` and ``tree_sim_reset_periph`` (reset with a row held, the block stream stalled and a two-part record waiting, header offered in the first cycle after).
+   * - 15
+     - The plan gave 4 code bits for a single pixel. Pixel 15 codes as 10 10 10 10, 8 bits.
+     - low
+     - 4 to 8 code bits, 6 on average, and records of 14 to 110 bits (interface 6.6).
+     - ``tree_all_maps`` (all 65,535 maps against the bench's model with random ToT) and ``tree_lengths`` (14-, 102- and 110-bit records).

@@ -407,7 +407,7 @@ Type         Record                  Length
 11           Header                  45 bits
 10           Hit, absolute address   20 bits, plus 2 for the offset, plus 4 per fired pixel
 01           Hit, row delta          12 bits, plus 2 for the offset, plus 4 per fired pixel
-10           Tree, absolute address  14 to 110 bits, in a tree-format event only (section 6.6)
+10           Tree, absolute address  22 to 110 bits, in a tree-format event only (section 6.6)
 01           Tree, row delta         14 to 102 bits, in a tree-format event only (section 6.6)
 00 01        Trailer                 35 bits, plus 16 when truncated
 00 00        Padding                 the rest of the block
@@ -576,8 +576,9 @@ crossings. The records that such a row end sends follow one another directly, in
 order, and the first of them begins in the block that holds the header's last bit.
 
 A row and window offset is therefore sent as one record, except after a repeated region or while the
-header's block is open. Two entries of one region carry one stamp only after a stamp upset and reload
-or after a ``LATENCY`` write. No record holds a region twice, and every record is complete, so a
+header's block is open. Two entries of one region take one tag and window offset only when the
+region's stamp counter has been upset, so that two of its hits carry one stamp before the reload
+that corrects it (section 8.3). No record holds a region twice, and every record is complete, so a
 receiver decodes each record by itself.
 
 The hit cap (section 5.10) counts region hits in both formats. A row that the cap cuts leaves as a
