@@ -142,9 +142,13 @@ class lroc_test_lanes extends lroc_services_test;
       // after the LANES write, so it is the first block of the new count.
       int d;
       int t;
+      // Six regions leave a block count before the waiting block that is no
+      // multiple of the lane count on both seeds of the test list, which the
+      // final check requires. Seven did so only before the header grew to 45
+      // bits.
       d = env.write(`LROC_REG_PACK_HOLD, 200, from);
       t = d + 10 + latency;
-      region_event(d + 10, 7, 3);
+      region_event(d + 10, 6, 3);
       env.trigger(t);
       hold_write = env.write(`LROC_REG_LANES, lane_plan[index], t + 60);
       d = env.write(`LROC_REG_PACK_HOLD, 20, t + 260);
