@@ -327,7 +327,7 @@ module lroc_evb #(
           if (end_write) begin
             item_valid    = 1'b1;
             item_data     = {`LROC_ITEM_ROWEND, {LEN_W{1'b0}}, {(REC_W - 2) {1'b0}}, end_pend_reg};
-            end_pend_next = cap_end_due ? (2'b01 << `LROC_ROWEND_CAP) : 2'b00;
+            end_pend_next = end_pend_next & ~end_pend_reg;
           end
         end else if (skip_reg[cur_reg]) begin
           mk_pop     = scan_pop & s_mk_valid;
