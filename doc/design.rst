@@ -165,7 +165,9 @@ into one service stream for lane 0.
 3.6 Builder items
 -----------------
 
-Inside ``lroc_evb`` the column walk writes items into a four-entry item FIFO. ``lroc_evb_tree`` reads
+Inside ``lroc_evb`` the column walk writes items into a stage register in front of a four-entry item
+FIFO. The item's data follows the builder's state alone, and the walk's decision drives only its
+valid flag, so the decode of the current column's head ends at the stage. ``lroc_evb_tree`` reads
 them, turns the hits of tree-format events into tree records and hands items to the packer
 (``lroc_evb_pack``), all in ``clk_per`` with ``valid``/``ready``. Items keep their order. The fields
 are named in ``rtl/lroc_defs.vh``.
@@ -230,12 +232,12 @@ row's records leave, and it takes a row end, a header or a trailer only after ev
 the previous row has left.
 
 An item takes five cycles through ``lroc_evb_tree``. ``lroc_evb`` counts the events routed through
-the unit, from the header written into the item FIFO to the trailer leaving the unit. A region-format
+the unit, from the header leaving the stage register to the trailer leaving the unit. A region-format
 event whose header is written while that count is zero goes from the item FIFO straight to the
-packer, and reaches it in the same cycles as in release 1.0. Every other event goes through the unit,
-which keeps the items in order and delays a region-format event by five cycles. The route is kept in
-a flop beside each item of the FIFO, so the route of the head does not wait for the FIFO's read
-data.
+packer, one cycle later than in release 1.0 because of the stage register. Every other event goes
+through the unit, which keeps the items in order and delays a region-format event by five cycles.
+The route is stored with each item in the FIFO. The next event is taken only after the previous
+trailer has been placed, so no header waits uncounted in the stage when a route is decided.
 
 3.7 Tree unit
 -------------

@@ -168,29 +168,60 @@ module lroc_evb #(
   // ---------------------------------------------------------------------------
   // Item queue
   // ---------------------------------------------------------------------------
+  // The walk writes each item into a stage register, which feeds the FIFO, so
+  // the column head decode ends at a flop and not at the FIFO's pointers.
+  // Every queued item carries its route past the tree unit (bit ITEM_W).
   reg                   item_valid;
   reg  [    ITEM_W-1:0] item_data;
   wire                  item_ready;
+  wire                  item_direct;
+  reg                   stage_valid_reg;
+  reg  [      ITEM_W:0] stage_data_reg;
+  wire                  fifo_ready;
   wire                  queue_valid;
+  wire [      ITEM_W:0] queue_word;
   wire [    ITEM_W-1:0] queue_data;
+  wire                  queue_route;
   wire                  queue_ready;
+  // the builder uses the ready flag only
+  /* verilator lint_off UNUSEDSIGNAL */
   wire [ITEM_FIFO_AW:0] item_level;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign item_ready = ~stage_valid_reg | fifo_ready;
+
+  always @(posedge clk_per) begin
+    if (rst_per) begin
+      stage_valid_reg <= 1'b0;
+    end else if (item_ready) begin
+      stage_valid_reg <= item_valid;
+    end
+  end
+
+  always @(posedge clk_per) begin
+    if (item_ready) begin
+      stage_data_reg <= {item_direct, item_data};
+    end
+  end
 
   lroc_fifo #(
-      .WIDTH(ITEM_W),
+      .WIDTH(ITEM_W + 1),
       .DEPTH(ITEM_FIFO_DEPTH),
       .AW   (ITEM_FIFO_AW)
   ) u_item_fifo (
       .clk    (clk_per),
       .rst    (rst_per),
-      .s_valid(item_valid),
-      .s_data (item_data),
-      .s_ready(item_ready),
+      .s_valid(stage_valid_reg),
+      .s_data (stage_data_reg),
+      .s_ready(fifo_ready),
       .m_valid(queue_valid),
-      .m_data (queue_data),
+      .m_data (queue_word),
       .m_ready(queue_ready),
       .level  (item_level)
   );
+
+  assign queue_route = queue_word[ITEM_W];
+  assign queue_data  = queue_word[ITEM_W-1:0];
 
   // ---------------------------------------------------------------------------
   // Records
@@ -265,7 +296,6 @@ module lroc_evb #(
     marker_err_next = 1'b0;
     trunc_next      = 1'b0;
     item_valid      = 1'b0;
-    item_data       = {ITEM_W{1'b0}};
     hit_pop         = {N_COL{1'b0}};
     mk_pop          = {N_COL{1'b0}};
     accept          = 1'b0;
@@ -300,7 +330,6 @@ module lroc_evb #(
           merr_next      = 1'b0;
           mreset_next    = s_ev_mreset;
           item_valid     = 1'b1;
-          item_data      = {`LROC_ITEM_HEADER, HEADER_LEN, header_rec};
           state_next     = ST_COLS;
         end
       end
@@ -326,7 +355,6 @@ module lroc_evb #(
           // the pending row end goes first
           if (end_write) begin
             item_valid    = 1'b1;
-            item_data     = {`LROC_ITEM_ROWEND, {LEN_W{1'b0}}, {(REC_W - 2) {1'b0}}, end_pend_reg};
             end_pend_next = end_pend_next & ~end_pend_reg;
           end
         end else if (skip_reg[cur_reg]) begin
@@ -360,14 +388,6 @@ module lroc_evb #(
           count_next = count_reg + 1'b1;
           sent_next = sent_reg + 1'b1;
           item_valid = 1'b1;
-          item_data = {
-            `LROC_ITEM_HIT,
-            {LEN_W{1'b0}},
-            {(REC_W - 1 - `LROC_CCOL_W - `LROC_HIT_WORD_W) {1'b0}},
-            wide_reg,
-            {{(`LROC_CCOL_W - COL_W) {1'b0}}, cur_reg},
-            hit_cur
-          };
         end
 
         if (advance) begin
@@ -389,14 +409,10 @@ module lroc_evb #(
         if (end_pend_reg != 2'b00) begin
           if (end_write) begin
             item_valid    = 1'b1;
-            item_data     = {`LROC_ITEM_ROWEND, {LEN_W{1'b0}}, {(REC_W - 2) {1'b0}}, end_pend_reg};
             end_pend_next = 2'b00;
           end
         end else if (item_ready) begin
           item_valid = 1'b1;
-          item_data = {
-            `LROC_ITEM_TRAILER, trunc_flag ? TRAILER_TRUNC_LEN : TRAILER_LEN, trailer_rec
-          };
           trunc_next = trunc_flag;
           state_next = ST_DONE;
         end
@@ -405,6 +421,37 @@ module lroc_evb #(
       default: begin
         if (ev_done) begin
           state_next = ST_IDLE;
+        end
+      end
+    endcase
+  end
+
+  // Item data follows the state alone, so the walk's decision drives only
+  // item_valid.
+  always @* begin
+    case (state_reg)
+      ST_IDLE: item_data = {`LROC_ITEM_HEADER, HEADER_LEN, header_rec};
+      ST_COLS: begin
+        if (end_pend_reg != 2'b00) begin
+          item_data = {`LROC_ITEM_ROWEND, {LEN_W{1'b0}}, {(REC_W - 2) {1'b0}}, end_pend_reg};
+        end else begin
+          item_data = {
+            `LROC_ITEM_HIT,
+            {LEN_W{1'b0}},
+            {(REC_W - 1 - `LROC_CCOL_W - `LROC_HIT_WORD_W) {1'b0}},
+            wide_reg,
+            {{(`LROC_CCOL_W - COL_W) {1'b0}}, cur_reg},
+            hit_cur
+          };
+        end
+      end
+      default: begin
+        if (end_pend_reg != 2'b00) begin
+          item_data = {`LROC_ITEM_ROWEND, {LEN_W{1'b0}}, {(REC_W - 2) {1'b0}}, end_pend_reg};
+        end else begin
+          item_data = {
+            `LROC_ITEM_TRAILER, trunc_flag ? TRAILER_TRUNC_LEN : TRAILER_LEN, trailer_rec
+          };
         end
       end
     endcase
@@ -522,62 +569,46 @@ module lroc_evb #(
   // straight from the item FIFO to the packer, which keeps the timing of the
   // region format. Every other event goes through the unit, so that the items
   // keep their order. The route is decided as the header is written and kept
-  // beside each queued item in flops, so the head's route does not wait for
-  // the queue's read data.
+  // with each queued item.
   localparam PAD_W = `LROC_PITEM_REC_W - REC_W;
   localparam FORMAT_BIT = REC_W - `LROC_HEADER_BITS;
   localparam EVENTS_W = 4;
 
-  integer                         slot;
-  reg     [  ITEM_FIFO_DEPTH-1:0] route_reg;
-  reg     [  ITEM_FIFO_DEPTH-1:0] route_next;
-  reg                             ev_direct_reg;
-  reg     [         EVENTS_W-1:0] via_events_reg;
-  wire                            item_push;
-  wire                            item_header;
-  wire                            item_direct;
-  wire    [       ITEM_FIFO_AW:0] route_slot;
-  wire                            queue_pop;
-  wire    [`LROC_ITEM_KIND_W-1:0] queue_kind;
-  wire                            direct;
-  wire    [`LROC_PITEM_REC_W-1:0] direct_rec;
-  wire                            tree_out_trailer;
-  wire                            pack_valid;
-  wire    [    `LROC_PITEM_W-1:0] pack_data;
-  wire                            pack_ready;
+  reg                          ev_direct_reg;
+  reg  [         EVENTS_W-1:0] via_events_reg;
+  wire                         item_push;
+  wire                         item_header;
+  wire [`LROC_ITEM_KIND_W-1:0] queue_kind;
+  wire                         direct;
+  wire                         stage_via_header;
+  wire [`LROC_PITEM_REC_W-1:0] direct_rec;
+  wire                         tree_out_trailer;
+  wire                         pack_valid;
+  wire [    `LROC_PITEM_W-1:0] pack_data;
+  wire                         pack_ready;
 
   assign item_push = item_valid & item_ready;
   assign item_header = (item_data[`LROC_ITEM_KIND] == `LROC_ITEM_HEADER);
   assign item_direct = item_header ?
       (~item_data[FORMAT_BIT] & (via_events_reg == {EVENTS_W{1'b0}})) : ev_direct_reg;
-  assign queue_pop = queue_valid & queue_ready;
-  assign route_slot = item_level - {{ITEM_FIFO_AW{1'b0}}, queue_pop};
+  // An event is counted as its header leaves the stage. The next header is
+  // written only after the previous trailer was placed, so no header waits
+  // uncounted in the stage when a route is decided.
+  assign stage_via_header = stage_valid_reg & fifo_ready & ~stage_data_reg[ITEM_W] &
+      (stage_data_reg[`LROC_ITEM_KIND] == `LROC_ITEM_HEADER);
 
-  // queued routes, head in bit 0
-  always @* begin
-    route_next = route_reg;
-    if (queue_pop) begin
-      route_next = {1'b0, route_reg[ITEM_FIFO_DEPTH-1:1]};
-    end
-    for (slot = 0; slot < ITEM_FIFO_DEPTH; slot = slot + 1) begin
-      if (item_push && (route_slot == slot[ITEM_FIFO_AW:0])) begin
-        route_next[slot] = item_direct;
-      end
-    end
-  end
-
-  assign direct = queue_valid & route_reg[0];
+  assign direct = queue_valid & queue_route;
   assign queue_kind = queue_data[`LROC_ITEM_KIND];
   assign direct_rec = (queue_kind == `LROC_ITEM_HIT) ?
       {{PAD_W{1'b0}}, queue_data[`LROC_ITEM_REC]} : {queue_data[`LROC_ITEM_REC], {PAD_W{1'b0}}};
 
-  assign tree_in_valid = queue_valid & ~route_reg[0];
-  assign queue_ready = route_reg[0] ? pack_ready : tree_in_ready;
+  assign tree_in_valid = queue_valid & ~queue_route;
+  assign queue_ready = queue_route ? pack_ready : tree_in_ready;
   // A direct item is at the head only while the tree unit is empty, so its
   // output needs no gate here and its ready chain stays off the route.
   assign tree_out_ready = pack_ready;
   assign pack_valid = direct | tree_out_valid;
-  assign pack_data = route_reg[0] ?
+  assign pack_data = direct ?
       {queue_kind, 1'b0, 1'b0, queue_data[`LROC_ITEM_LEN], direct_rec} : tree_out_data;
 
   // events routed through the tree unit, from header written to trailer out
@@ -586,17 +617,15 @@ module lroc_evb #(
 
   always @(posedge clk_per) begin
     if (rst_per) begin
-      route_reg      <= {ITEM_FIFO_DEPTH{1'b0}};
       ev_direct_reg  <= 1'b0;
       via_events_reg <= {EVENTS_W{1'b0}};
     end else begin
-      route_reg <= route_next;
       if (item_push && item_header) begin
         ev_direct_reg <= item_direct;
       end
-      if (item_push && item_header && !item_direct && !tree_out_trailer) begin
+      if (stage_via_header && !tree_out_trailer) begin
         via_events_reg <= via_events_reg + 1'b1;
-      end else if (tree_out_trailer && !(item_push && item_header && !item_direct)) begin
+      end else if (tree_out_trailer && !stage_via_header) begin
         via_events_reg <= via_events_reg - 1'b1;
       end
     end
