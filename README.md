@@ -43,6 +43,10 @@ to four scrambled 64b/66b-style lanes. The design is Verilog-2005 and the testbe
   adoption, busy, automatic and request modes, timeout, clear, hit-cap drop and matrix-reset recovery.
 - Event builder with column-order merge, row-delta addresses, ToT of fired pixels only, hit cap,
   back-to-back packing with a hold, and a trailer that repeats the header's identifiers.
+- Two hit formats, chosen by a voted bit of `MODE` and flagged in every header: region records, and
+  binary-tree records that carry one region row of a core column (2 by 8 pixels) per window offset,
+  with the hit map as a depth-first tree code of 4 to 30 bits. A pipelined merge and encoder unit
+  (`lroc_evb_tree`) forms them at one hit word per `clk_per` cycle.
 - Four lanes with round-robin striping, idle and service blocks under a one-in-eight share, the
   x^58+x^39+1 scrambler and a 66:32 gearbox.
 - Triplicated, scrubbed global registers, pixel configuration access with broadcast, counters,
@@ -88,7 +92,7 @@ test, coverage and mutants, ending with the test summary). The targets can also 
 | `make synth` | synthesis and timing of the full design at the slow corner, outside CI |
 | `make pnr` | synthesis, layout and timing at both corners of the two-column build, unit by unit, outside CI |
 | `make pnr-equiv` | equivalence of each block's routed netlist with its RTL, outside CI |
-| `make netlist-checks` | equivalence, one top-level test, a start from unknown values, the copy upsets and the stamp upset on the synthesized two-column netlist, outside CI |
+| `make netlist-checks` | equivalence, a top-level test in each hit format, a start from unknown values, the copy upsets and the stamp upset on the synthesized two-column netlist, outside CI |
 
 ## Measured results
 
@@ -136,16 +140,20 @@ below.
 
 | Clock | Worst setup slack | Run |
 |---|---|---|
-| `clk_per` (2,500 ps) | +101.8 ps | chip |
+| `clk_per` (2,500 ps) | +81.3 ps | chip |
 | `clk_bx` (25,000 ps) | +199.4 ps | core column |
 
-The worst `clk_per` path runs from the trigger table's event count base to the released event count
-(`u_trig/rel_evcnt_reg`), a 32-bit add of 41 logic levels. A second run of the same RTL gave the
-same figures. The same path had +63.7 ps in a run before the column phase change, which left its
-logic as it was, so runs of different RTL differ by up to 38 ps on it, and by 22 ps on the reset
-path that this change removed. The margin of +101.8 ps is therefore held with about 60 ps to spare
-beyond the variation seen. The next paths (+190.0 ps) run from the periphery reset to the monitoring
-block register. The end-of-column FIFOs no longer appear among the worst paths: each FIFO gates its
+The figures come from `make synth` on the release 1.1 RTL (commit `367d70b`). The worst `clk_per`
+path still runs from the trigger table's event count base to the released event count
+(`u_trig/rel_evcnt_reg`), a 32-bit add of 43 logic levels, whose logic is as in release 1.0, where it
+had +101.8 ps. Runs of different RTL have moved this path by up to 38 ps before, and by 20 ps here.
+The next paths (+138.7 ps) run from the builder's current column to the end-of-column marker heads.
+The tree format first failed `clk_per` by up to 450 ps on the chip, from the column walk's decode
+of the current column's head through the item FIFO's write and from the packer's ready through the
+encoder stages. The builder now writes its items through a stage register whose data follows the
+state alone, row-end items are written from a pending flag, and the encoder takes its input through
+a skid register, so neither chain spans the item FIFO (`doc/design.rst` sections 3.6 and 3.7). The
+end-of-column FIFOs no longer appear among the worst paths: each FIFO gates its
 valid outputs from a read-side reset flop of its own (section 2.5 of `doc/design.rst`), and the
 shared either-reset flop drives only the 32 set inputs and the monitoring. The worst `clk_bx` path
 is in the core column run, from the control word port to the column base's hit counter, with 290 ps
@@ -160,18 +168,18 @@ below.
 |---|---|---|---|
 | `lroc_region` | 12,288 | 180.3 | 2,216,018 |
 | `lroc_ccol` without regions | 32 | 2,001.2 | 64,039 |
-| `lroc_eoc` | 32 | 3,299.0 | 105,567 |
-| `lroc_trig` | 1 | 4,002.7 | 4,003 |
+| `lroc_eoc` | 32 | 3,298.3 | 105,545 |
+| `lroc_trig` | 1 | 4,003.2 | 4,003 |
 | `lroc_lane` | 4 | 328.6 | 1,314 |
 | `lroc_mon` | 1 | 839.2 | 839 |
-| `lroc_evb` | 1 | 724.1 | 724 |
-| `lroc_cfg` | 1 | 397.2 | 397 |
+| `lroc_evb` with `lroc_evb_tree` | 1 | 1,490.8 | 1,491 |
+| `lroc_cfg` | 1 | 397.8 | 398 |
 | `lroc_cmd` | 1 | 93.0 | 93 |
-| `lroc_stripe`, `lroc_phase`, `lroc_rst`, top-level cells | 1 each | | 32 |
-| Whole chip | | | 2,393,026 |
+| `lroc_stripe`, `lroc_phase`, `lroc_rst`, top-level cells | 1 each | | 31 |
+| Whole chip | | | 2,393,771 |
 
-The netlist check of `make synth` finds 516 copy flops for the 172 bits of the 18 voted registers,
-three for each bit.
+The netlist check of `make synth` finds 519 copy flops for the 173 bits of the 18 voted registers,
+three for each bit (`MODE` now has two bits).
 
 ### Protocol models and proofs
 
@@ -184,6 +192,7 @@ three for each bit.
 | Trigger table, 4 slots: busy follows its two conditions | proved (PDR) | `make formal` |
 | Trigger table, 2 slots and 1 column: a Requested slot is read within 8 crossings and a Reading slot freed within 6, while drains close within 2 crossings and the builder takes and ends events in time | proved (PDR with five invariants, about 65 s) | `make formal` |
 | End-of-column FIFO, 4 hit words and 2 markers: words leave in order and once, markers behind their hits | proved (k-induction) | `make formal` |
+| Tree unit, full size up to the encoder's input: every hit word of an event leaves in one record, once, and no record holds a region twice | proved (k-induction, depth 4, 4 s) | `make formal` |
 
 The model times come from one run on three cores of a machine loaded by other jobs, where the same
 two models took 21 s and 104 s before, so the `drain_pipeline` run used 245 s of the 300 s limit of
@@ -194,7 +203,7 @@ a concurrent assertion of its bound checker, which runs in the simulator.
 ### Layout
 
 `make pnr` lays out the two-column build in three blocks, because its matrix holds about 1.1 million
-cells: the region (1,368 cells), the core column, and the periphery (86,991 cells) as the
+cells: the region (1,368 cells), the core column, and the periphery (92,418 cells) as the
 two-column top with both core columns cut out at their pins. The routed region is also a hard macro,
 and the core column is its base logic (15,113 cells) around an array of 384 copies of that macro.
 The column's 10,752 pixel-facing ports are placed as pins on M7 over the region macros that they
@@ -208,22 +217,23 @@ in ps.
 | Block | Cells | Die (um) | Routed nets | Router violations | Setup WC | Setup BC | Hold WC | Hold BC |
 |---|---|---|---|---|---|---|---|---|
 | Region | 1,368 | 23.0 x 23.0 | 1,614 of 1,614 | 0 | +1,411.8 | +1,458.3 | +62.9 | +28.6 |
-| Periphery | 86,991 | 181.1 x 181.1 | 91,876 of 91,876 | 0 | +47.0 | +270.9 | +65.3 | +29.3 |
+| Periphery | 92,418 | 186.5 x 186.5 | 98,276 of 98,276 | 0 | +12.4 | +262.8 | +50.1 | +25.3 |
 | Core column | 15,113 and 384 regions | 470.0 x 702.0 | 157,339 of 157,339 | 0 | +117.8 | +296.5 | +11.1 | +38.4 |
 
-The rows come from `make pnr-region`, `make pnr-ccol` and `make pnr-periphery` on the RTL at commit
-`d87fb32`, the three targets that `make pnr` runs, started one after the other with four cores on a
-machine loaded by other jobs, and its summary script passed every check on their results. The flow
-took 243 s for the region (with its macro views), 955 s for the core column and 290 s for the
-periphery. Every port of each block carries a minimum and a maximum delay. In the core column the
+The region and core column rows come from `make pnr-region` and `make pnr-ccol` on the RTL at commit
+`d87fb32`, and the RTL of both blocks is unchanged since. The periphery row comes from
+`make pnr-periphery` on the release 1.1 RTL (commit `367d70b`), which added the tree unit, with three
+cores on a machine loaded by other jobs. The layout summary script passed every check on all three.
+The flow took 243 s for the region (with its macro views), 955 s for the core column and 301 s for
+the periphery. The periphery's WC setup margin fell from +47.0 ps to +12.4 ps with the tree unit. Every port of each block carries a minimum and a maximum delay. In the core column the
 minimum delay of each discriminator input counts from the clock at its own region, and the ports on
 `clk_per` count from the clock at the column base, because the column's own clock tree (610 to 1,139
 ps at WC) would otherwise use up the 500 ps that the column keeps of their windows. The chip's clock
 distribution must therefore reach the column's registers when it reaches the periphery's (see the
-known issues). `make pnr-equiv` then proved the routed region (1,527 cells, 1 s), the routed core
-column base with its 384 region macros compared at their pins (129,656 cells, 161 s) and the routed
-periphery with both core columns compared at their pins (91,576 cells, 33 s) equal to their RTL, in
-195 s in all. Section 7 of `doc/design.rst` gives the method, the constraints, the attempts and the
+known issues). `make pnr-equiv` then proved the routed region (1,527 cells, 1 s) and the routed core
+column base with its 384 region macros compared at their pins (129,656 cells, 161 s) equal to their
+RTL on that commit, and `make pnr-equiv PNR_BLOCKS=periphery` proved the routed periphery of release
+1.1 with both core columns compared at their pins (97,944 cells, 57 s). Section 7 of `doc/design.rst` gives the method, the constraints, the attempts and the
 checks.
 
 ### Netlist checks
