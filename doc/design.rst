@@ -684,6 +684,39 @@ therefore reached in the monitoring unit tests, which drive the counter inputs d
 every counter through the register port against the testbench's own count. The lane-count points sit in their own checker on the lane dealer,
 because the event builder does not see ``LANES``.
 
+The tree unit's checker carries the points below. Their hits come from ``make coverage`` of the
+release 1.1 suite, in which the tree unit's and the builder's unit tests and the two-column tree
+tests reach them. The level of a node code is the leaf bit that the node splits on, so bit 3 is the
+root. The longest record across a block boundary is the builder checker's ``c_cont_closes_block``
+(22 hits in that run), where the second part of a two-part record closes a block.
+
+============================ =============================================================== =========
+Cover point                  Case                                                            Hits
+============================ =============================================================== =========
+``c_code_left_bit3``         Node code 0 (left half only) at the root                        37,883
+``c_code_right_bit3``        Node code 10 (right half only) at the root                      36,811
+``c_code_both_bit3``         Node code 11 (both halves) at the root                          81,641
+``c_code_left_bit2``         Node code 0 at a region pair                                    52,203
+``c_code_right_bit2``        Node code 10 at a region pair                                   50,922
+``c_code_both_bit2``         Node code 11 at a region pair                                   77,334
+``c_code_left_bit1``         Node code 0 at a region                                         60,715
+``c_code_right_bit1``        Node code 10 at a region                                        60,252
+``c_code_both_bit1``         Node code 11 at a region                                        122,078
+``c_code_left_bit0``         Node code 0 at a pixel pair                                     108,182
+``c_code_right_bit0``        Node code 10 at a pixel pair                                    107,484
+``c_code_both_bit0``         Node code 11 at a pixel pair                                    106,792
+``c_one_pixel``              Record with one fired pixel                                     19,100
+``c_sixteen_pixels``         Record with 16 fired pixels                                     153
+``c_record_110``             Record of 110 bits                                              78
+``c_four_offsets``           One row holding hits at four window offsets                     549
+``c_end_other_row``          Row ended by a hit of another row or core column                106,905
+``c_end_repeat``             Row ended by a repeated region                                  15,213
+``c_end_column``             Row ended by a column's end marker                              8,197
+``c_end_cap``                Row ended by the hit cap                                        385
+``c_end_trailer``            Row ended by the trailer                                        785
+``c_end_idle``               Row ended on an empty column while the header's block is open   1,655
+============================ =============================================================== =========
+
 7 Layout
 ========
 
