@@ -67,7 +67,7 @@ sees the registers through `sw/lroc_regs.h`.
 | `dv/checkers/` | bound assertion checkers |
 | `dv/mutants/` | drawn RTL faults, the script that runs them and the equivalence proofs of three rows |
 | `dv/coverage/` | the reader of the test runs' coverage data and its exclusions |
-| `formal/` | SymbiYosys proofs of the region buffer, the trigger table and the end-of-column FIFO |
+| `formal/` | SymbiYosys proofs of the region buffer, the trigger table, the end-of-column FIFO and the tree unit |
 | `model/` | Murphi models of the slot protocol and the drain pipeline |
 | `syn/` | timing constraints of the chip, the core column, the region and the layout's periphery |
 | `pnr/` | the layout's settings for the OpenROAD flow scripts, its hooks and the check summary |
@@ -102,15 +102,17 @@ The targets of the requirements are measured by the `target_*` runs of `make tes
 matrix, with the sensor model at the stated occupancy (design occupancy is 1e-4 hits per pixel per
 crossing in two-pixel clusters). Each run fails when its target is missed and prints its figure on a
 `FIGURE` line. First-block figures count crossings from the last bit of the trigger or read-request
-frame, and trailer figures from the trigger crossing. Every figure below came alike from the
-simulator runs of release 1.0 and from the Verilator runs of the suite section.
+frame, and trailer figures from the trigger crossing. The figures below come from the `make test`
+run of the release 1.1 RTL in the suite section. The region-format first blocks take up to two
+crossings more than in release 1.0 (10, 10, 6 and 6), and the other region-format figures are the
+same but for the header's extra bit.
 
 | Quantity | Target | Measured | Test |
 |---|---|---|---|
-| First block, lane idle, automatic mode, design occupancy | 16 crossings or fewer | 10 crossings at most (40 events) | `target_first_block_auto1` |
-| First block, lane idle, automatic mode, three times design occupancy | 16 crossings or fewer | 10 | `target_first_block_auto3` |
-| First block, lane idle, request mode, design occupancy | 16 crossings or fewer | 6 | `target_first_block_req1` |
-| First block, lane idle, request mode, three times design occupancy | 16 crossings or fewer | 6 | `target_first_block_req3` |
+| First block, lane idle, automatic mode, design occupancy | 16 crossings or fewer | 12 crossings at most (40 events) | `target_first_block_auto1` |
+| First block, lane idle, automatic mode, three times design occupancy | 16 crossings or fewer | 11 | `target_first_block_auto3` |
+| First block, lane idle, request mode, design occupancy | 16 crossings or fewer | 8 | `target_first_block_req1` |
+| First block, lane idle, request mode, three times design occupancy | 16 crossings or fewer | 8 | `target_first_block_req3` |
 | Trailer after its trigger, 2,000 triggers at 1 MHz Poisson, one-crossing windows, one lane | 80 crossings or fewer | 38 crossings at most | `target_trailer` |
 | Hit loss at design occupancy (same run) | none | none, 7,436 hits read out and compared | `target_trailer` |
 | Region-overflow counts at three times design occupancy, 500 triggers | equal to the model's | 2 on the chip, 2 in the model, equal in every column | `target_overflow` |
@@ -118,7 +120,34 @@ simulator runs of release 1.0 and from the Verilator runs of the suite section.
 | Region-overflow counts on two core columns at 80 times design occupancy, latency 100, 50 triggers | equal to the model's | 561 on the chip, 561 in the model, equal in both columns, losses in 323 regions, 50 events with 894 hits compared | `stress_overflow_col2` |
 | Busy at twice design occupancy, four-crossing windows, two lanes, 1,000 triggers at 1 MHz | no crossing with `busy_o` high | none | `target_busy` |
 | Column stalls with 63 events queued at twice design occupancy, four-crossing windows, request mode | none (a counted backstop) | none, 1,793 hits in 63 events | `target_queue` |
-| Mean one-crossing event at design occupancy | under 200 bits | 169.4 bits of records with sync headers, 187.9 bits sent with padding at the default hold, 14.7% of one lane at 1 MHz | `target_trailer` |
+| Mean one-crossing event at design occupancy | under 200 bits | 170.4 bits of records with sync headers, 188.8 bits sent with padding at the default hold, 14.7% of one lane at 1 MHz | `target_trailer` |
+
+The same targets in the tree format (`MODE` bit 1) are measured by the `target_tree_*` runs, each on
+seeds of its own. The directed first-row run fills the first region row of core column 0 in all four
+regions at all four offsets of a four-crossing window, 16 hit words that drain over 16 crossings.
+
+| Quantity, tree format | Target | Measured | Test |
+|---|---|---|---|
+| First block, lane idle, automatic mode, design occupancy | 16 crossings or fewer | 11 crossings at most (40 events) | `target_tree_first_block_auto1` |
+| First block, lane idle, automatic mode, three times design occupancy | 16 crossings or fewer | 11 | `target_tree_first_block_auto3` |
+| First block, lane idle, request mode, design occupancy | 16 crossings or fewer | 8 | `target_tree_first_block_req1` |
+| First block, lane idle, request mode, three times design occupancy | 16 crossings or fewer | 8 | `target_tree_first_block_req3` |
+| First block with a 16-word first row, four-crossing windows | 16 crossings or fewer | 14 (20 events) | `target_tree_first_row` |
+| Trailer after its trigger, 2,000 triggers at 1 MHz Poisson, one-crossing windows, one lane | 80 crossings or fewer | 41 crossings at most | `target_tree_trailer` |
+| Hit loss at design occupancy (same run) | none | none, 7,352 hits read out and compared | `target_tree_trailer` |
+| Mean one-crossing event at design occupancy | under 200 bits | 168.7 bits of records with sync headers, 186.6 bits sent with padding at the default hold, 14.6% of one lane at 1 MHz | `target_tree_trailer` |
+
+The mean event size of each format, records with their sync headers, is given below for one-crossing
+windows. Each figure is the mean over the events of its run, so the two formats are compared on
+traffic of different seeds.
+
+| Occupancy | Region format | Tree format |
+|---|---|---|
+| Design | 170.4 bits, 2,000 events (`target_trailer`) | 168.7 bits, 2,000 events (`target_tree_trailer`) |
+| Three times design | 343.1 bits, 500 events (`target_overflow`) | 333.1 bits, 40 events (`target_tree_first_block_auto3`) |
+
+With two-pixel clusters a row seldom holds more than one region hit at design occupancy, so the tree
+format saves little there, as the plan expected.
 
 In the two `stress_overflow` runs a region receives about 2.5 hits on average within one latency,
 against six entries, so hundreds of hits are lost while every event is still compared hit by hit. The regions with
@@ -239,20 +268,18 @@ checks.
 ### Netlist checks
 
 `make netlist-checks` synthesizes the two-column build as `make synth` does the chip and checks the
-netlist. The figures below come from one run of the current RTL with `NPROC=3` on a machine loaded
-by other jobs, which took 26.2 minutes (synthesis 303 s, equivalence 1,070 s). The two stamp upset
-checks were added after that run and were first run alone on the same netlist, by
-`make netlist-desync` and `make netlist-resync`. A second run of `make netlist-checks` on that
-netlist, with all seven checks and no new synthesis, passed every one in 31.6 minutes. A run of
+netlist. The figures below come from one run on the release 1.1 RTL (commit `367d70b`) with
+`NPROC=3` on a machine loaded by other jobs (synthesis 114 s, equivalence 637 s). Synthesis gives
+1,178,707 cells, with +182.1 ps of `clk_per` slack in its chip run. In an earlier run, a run of
 `top2_err_desync` with the stamp forced to its own value failed at the two reads of column 1's loss
-count, so that check sees the upset. Synthesis gives 1,173,156 cells, with +157.0 ps of `clk_per`
-slack in its chip run.
+count, so that check sees the upset.
 
 | Check | Result | Target |
 |---|---|---|
-| Equivalence with the RTL: the region, and the rest with the 768 regions compared at their pins | equivalent (8 s and 1,062 s) | `make netlist-equiv` |
+| Equivalence with the RTL: the region, and the rest with the 768 regions compared at their pins | equivalent (1 s and 636 s) | `make netlist-equiv` |
 | Equivalence unit by unit: region, core column and each periphery unit | 13 of 13 equivalent on an earlier RTL, not run on the current one | `make netlist-equiv-units` |
 | `top2_readout_windows` run on the netlist with the PDK's cell models | passed, 24 events in 1,025 crossings | `make netlist-test` |
+| `top2_tree_offsets` run on the netlist, tree format with 110-bit records and four offsets in a row | passed, 22 events with 236 hits in 1,569 crossings | `make netlist-tree` |
 | Start from unknown values: `busy_o`, `lane_o`, `trim_o` and `inj_o` known from the first crossing after reset | passed, every output known in 4,095 `clk_per` cycles from crossing 4 | `make netlist-xstart` |
 | One copy of each of the 18 voted registers upset in mid-traffic, then two copies of one | corrected and counted as the model predicts | `make netlist-upset` |
 | `top2_err_desync` run on the netlist, with the stamp of one region moved through its flops | passed, 2,130 crossings, the hits dropped at the resync counted as the model predicts | `make netlist-desync` |
@@ -284,12 +311,13 @@ in section 6.4 of `doc/design.rst`.
 
 ### Suite
 
-The suite has 198 tests: 101 unit tests of the region, the core column with its end-of-column FIFO,
-the trigger table, the event builder and the monitoring unit in Verilator and the simulator, 55
-two-column top-level tests on a flat Verilator model, 11 two-column tests in the simulator (nine
-copies with the region buffer checker bound, the two-column stress run and the testbench self-test),
-and 31 full-matrix tests on one Verilator model of the 32-column chip: 22 top-level tests and the 9
-target and stress runs.
+The suite has 237 tests: 126 unit tests of the region, the core column with its end-of-column FIFO,
+the trigger table, the event builder, the tree unit with the packer and the monitoring unit in
+Verilator and the simulator, 63 two-column top-level tests on a flat Verilator model (8 of them in the
+tree format), 11 two-column tests in the simulator (nine copies with the region buffer checker bound,
+the two-column stress run and the testbench self-test), and 37 full-matrix tests on one Verilator
+model of the 32-column chip: 22 top-level tests and the 15 target and stress runs, 6 of them in the
+tree format.
 
 The full-matrix model is built once per `make test`, and each run gives it its seed and its random
 start state. The core column is verilated once as a hierarchical block. The checkers of
@@ -340,9 +368,42 @@ With 23 GB of memory the 8-core machine can hold a simulator run in every slot a
 five compile jobs. The two-core run still had 2,600 MB for a compile job, which on two slots held
 back no job.
 
-A `bash .ci/run` of this test list from a clean clone of the branch, held to cores 0 and 1 of the
-8-core machine (`taskset -c 0,1` with `NPROC=2`), passed every stage in 50 minutes, within the
-90-minute aim for a 2-core machine. The stages took the times below.
+A `bash .ci/run` of the release 1.1 RTL and test list (commit `367d70b`) from a clean clone, held to
+cores 2 to 7 of the 8-core machine with `NPROC=6` while synthesis, layout and netlist checks of the
+same RTL ran on those cores too, passed every stage. Its figures are below. Its coverage stage ran
+with the end-marker exclusion still at the lines it had before that commit, so `make coverage` was
+run again on the same test data with the exclusion at its lines, with the figures given here.
+
+| Quantity | Figure | Target that measured it |
+|---|---|---|
+| Lint, elaboration check and proofs | 54 s, 12 s and 91 s | `make lint`, `make elab`, `make formal` |
+| Tests, 237 passed and 0 failed | 1,708 s, with 5,200 s of CPU time in the runs and 2,969 s in the 9 builds | `make test` |
+| Coverage | 1,817 of 1,817 lines and 775 of 775 branches (100.0%), one range excluded, 79 of 79 cover points hit, 159 instrumented runs | `make coverage` |
+| Planted faults, all 38 rows | 174 s, 35 killed and 3 proved equivalent | `make mutants` |
+
+The CPU time of its test runs falls into the groups below. The longest builds are the two-column
+model (1,033 s of CPU time) and the core column unit bench (813 s), and the longest runs are
+`target_trailer` and `target_tree_trailer`.
+
+| Group | Runs | CPU time (s) |
+|---|---|---|
+| Full-matrix tests, target and stress runs in Verilator | 37 | 3,429 |
+| Unit tests in Verilator | 96 | 671 |
+| Two-column tests in Verilator with coverage | 63 | 595 |
+| Two-column tests in the simulator, with the stress run and the self-test | 11 | 439 |
+| Unit tests in the simulator | 30 | 67 |
+
+A `bash .ci/run` of the same 237 tests from a clean clone, held to cores 0 and 1 of the 8-core
+machine (`taskset -c 0,1` with `NPROC=2`) while other work ran on the remaining cores, passed every
+stage in 73 minutes (4,378 s), within the 90-minute aim for a 2-core machine. It ran on commit
+`341965b`, whose builder differs from the release only in the item stage register of section 3.6 of
+`doc/design.rst`, with the same tests. Lint took 47 s, elaboration 10 s, the proofs 106 s, the
+tests 3,944 s (4,935 s of CPU time in the runs and 2,899 s in the builds), coverage 3 s and the
+planted faults 268 s (35 killed, 3 proved equivalent).
+
+An earlier `bash .ci/run` of the test list before the tree-format tests (198 tests) from a clean clone,
+held to cores 0 and 1 of the 8-core machine (`taskset -c 0,1` with `NPROC=2`), passed every stage in
+50 minutes. The stages took the times below.
 
 | Quantity | Figure | Target that measured it |
 |---|---|---|
@@ -352,7 +413,7 @@ A `bash .ci/run` of this test list from a clean clone of the branch, held to cor
 | Planted faults, all 30 rows | 201 s, 27 killed and 3 proved equivalent | `make mutants` |
 | `bash .ci/run`, whole | 50 minutes (2,999 s) on two cores | `make ci` |
 
-The CPU time of its test runs falls into the groups below. The longest builds are the core column
+The CPU time of the test runs of that two-core run falls into the groups below. The longest builds are the core column
 unit bench (743 s of CPU time) and the two-column model (732 s), and the longest run
 `target_trailer` (780 s, against 1,198 s in the simulator before).
 
@@ -365,30 +426,22 @@ unit bench (743 s of CPU time) and the two-column model (732 s), and the longest
 | Two-column tests in the simulator, with the stress run and the self-test | 11 | 230 |
 | Unit tests in the simulator | 24 | 30 |
 
-The figures below come from an earlier `make test` of this RTL and test list with `NPROC=3` under
-`taskset` on the 8-core machine, while other work held the remaining cores (load average 7 to 18),
-so the wall times are above those of an idle machine. In that run a compile could still take half
-the slots, and the two-column model was still compiled wholly at -O1 (1,219 s of CPU time). Its 55
-tests were run again on the current build, which took 806 s, with `NPROC=2`, and passed in 411 s of
-CPU time against 450 s.
-
-| Quantity | Figure | Target that measured it |
-|---|---|---|
-| Tests, 198 passed and 0 failed | 2,397 s, with 3,405 s of CPU time in the runs and 2,617 s in the 8 builds | `make test` |
-| Coverage of those runs | 100.0% of the lines and of the branches, 56 of 56 cover points hit, 132 instrumented runs | `make coverage` |
-| The 55 two-column Verilator tests on the current build | 55 passed, 411 s of CPU time in the runs and 806 s in the build | `make test` with `TEST_FILTER` |
-
 ## Faults planted for test
 
-`dv/mutants/mutants.tsv` holds 30 one-line RTL faults drawn once over all units. They are deliberate
-test bugs, applied to a copy of `rtl/` and never to the product. `make mutants` runs the rows of the
-units listed in `dv/mutants/enabled.txt`, which now holds every unit of the table, so all 30 rows run
-in CI. 27 rows are killed by their catching tests. The other three change the reset value of a
-register that no input sequence can observe (m05 in the trigger table, m16 in the block packer and
-m20 in the end-of-column FIFO), and each is proved equivalent to the unchanged unit at its ports by
-eqy, from a proof file named in the table. No row is waived. Every catching test is a simulator run
-(`top2_sim_`, `trig_sim_`, `ccol_sim_` or `region_sim_`), which compiles in seconds for each mutated
-tree. See `dv/mutants/README.rst`.
+`dv/mutants/mutants.tsv` holds 38 one-line RTL faults. They are deliberate test bugs, applied to a
+copy of `rtl/` and never to the product. The first 30 were drawn once over all units of release
+1.0. Eight more were drawn for the tree format, three per class over the new unit (`lroc_evb_tree`
+and its encoder) and one per class over the lines of the block packer that changed since release
+1.0, and the table held them before any of them ran. `make mutants` runs the rows of the units
+listed in `dv/mutants/enabled.txt`, which holds every unit of the table, so all 38 rows run in CI.
+35 rows are killed by their catching tests. The other three change the reset value of a register
+that no input sequence can observe (m05 in the trigger table, m16 in the block packer and m20 in the
+end-of-column FIFO), and each is proved equivalent to the unchanged unit at its ports by eqy, from a
+proof file named in the table. No row is waived. Every catching test is a simulator run
+(`top2_sim_`, `trig_sim_`, `ccol_sim_`, `region_sim_` or `tree_sim_`), which compiles in seconds for
+each mutated tree. Two of the new rows, both on the encoder's skid register, survived the first
+tests tried and are caught by `tree_sim_backpressure`, the simulator copy of the back-pressure test
+added for them. See `dv/mutants/README.rst`.
 
 ## Releases
 
@@ -401,12 +454,16 @@ whose own `bash .ci/run` passed. No release is marked in the repository by any o
 | 0.2 | State the measured CI time in the README | trigger windows, read requests, 64 tags in flight, busy, and the latency and occupancy targets on the full matrix under random traffic |
 | 0.3 | State the measured CI figures and the releases in the README | desync detection and resync, tag and bunch checks, scrubbing, clear under traffic and error flags at the top level, with the formal proofs closed and all 30 planted faults in CI |
 | 1.0 | Record release 1.0 and the sign-off figures in the README | four lanes, injection, monitoring and readback with every cover point hit, coverage in CI, region-overflow counts under stress, full-chip timing met, the final RTL laid out and routed in all three blocks with every routed netlist proved equal to its RTL, and the netlist checks with the stamp upsets |
+| 1.1 | Record release 1.1 and its sign-off figures in the README | the binary-tree hit format beside the region format, with its format bit, header flag, tree unit, model, unit and top-level tests, tree-format targets, proof, cover points and planted faults, and the full-matrix tests on one Verilator model with the checkers bound |
 
 Release 0.3 did not meet every check outside CI: the routed core column's proof was left undecided,
 and `make synth` missed `clk_per` by 11.0 ps on the full chip at that release. Release 1.0 passes
 lint, elab, formal, test, coverage and mutants in CI, and `make synth`, `make pnr`, `make pnr-equiv`
-and `make netlist-checks` on its RTL, with the figures above. Its open points, none of them a known
-data corruption or hang, are the known issues below.
+and `make netlist-checks` on its RTL, with the figures above. Release 1.1 passes lint, elab,
+formal, test, coverage and mutants in CI, and on its RTL `make synth`, `make pnr-periphery` (the
+region and core column RTL is that of the release 1.0 layout), `make pnr-equiv` of the periphery and
+`make netlist-checks`. The open points of both, none of them a known data corruption or hang, are the
+known issues below.
 
 ## Known issues
 
@@ -421,11 +478,12 @@ Every feature not yet built, test not yet passing and check not yet run is liste
 - The synthesis tool's estimate of the layout shows the core column run missing `clk_per` by 53 ps at
   its ports, where the timing report of the same run shows +398.3 ps and the routed column +117.8 ps
   at WC.
-- CI has not been timed on the idle 8-core machine with the full-matrix tests in Verilator. On two
-  cores of the 8-core machine `bash .ci/run` took 50 minutes (see the suite section), of which the
-  tests took 44 minutes. The largest remaining costs are the full-matrix target and stress runs
-  (1,645 s of CPU time, `target_trailer` alone 780 s) and the builds of the core column unit bench
-  (743 s) and of the two-column model (732 s).
+- `bash .ci/run` has not been timed on the idle 8-core machine for release 1.1, against the
+  30-minute aim. Its run of the suite section on six cores shared with synthesis, layout and netlist
+  checks took about 34 minutes over all stages (tests 1,708 s), and on two cores it took 73 minutes.
+  The largest costs are the 37 full-matrix runs (3,429 s of CPU time, `target_trailer` and
+  `target_tree_trailer` the longest) and the builds of the two-column model (1,033 s) and of the
+  core column unit bench (813 s).
 - The core column's layout meets timing only because its `clk_per` ports count from the clock at a
   register of the column base, and not from an ideal clock at the port as in `syn/lroc_ccol.sdc`. The
   column's clock tree takes 610 to 1,139 ps at WC across its 470 x 702 um die, so the chip's clock
@@ -461,3 +519,17 @@ Every feature not yet built, test not yet passing and check not yet run is liste
 - The `consecutive` test measures up to 24 crossings to the first block of events whose lane was
   still busy with the previous events. The 16-crossing target applies to an idle lane and is met
   there.
+- The routed periphery keeps +12.4 ps of WC setup slack with the tree unit, against +47.0 ps in
+  release 1.0, and the chip's synthesis keeps +81.3 ps of `clk_per` slack on the trigger table's
+  event count path.
+- When the builder starts an event cannot be seen at the ports, so the top-level scoreboard accepts
+  either hit format for events in flight around a `MODE` write, and requires one format per event and
+  a write between events of different formats. The builder's unit tests check the exact event at which
+  the format changes.
+- Two entries of one region with one tag and window offset are built at the top level only by an
+  upset of the region's stamp counter between two of its hits (`top2_tree_stamp`), since a reload
+  frees every untagged entry. The tree unit's own tests drive repeated regions directly.
+- The tree unit's bench drives the packer's matrix-reset input low and does not check the trailer's
+  matrix-reset flag, which the builder's unit tests and the top-level tests check. The interface
+  gives no bound on how soon a row ends on an empty column while the header's block is open, so the
+  unit bench requires it within 16 cycles, a bound of its own.
