@@ -231,6 +231,14 @@
 `define LROC_ESC_PAD          2'b00
 `define LROC_ESC_TRAILER      2'b01
 `define LROC_HEADER_BITS      45
+// header fields, bit 0 is the header's last bit
+`define LROC_HDR_TYPE         44:43
+`define LROC_HDR_EVCNT        42:27
+`define LROC_HDR_BCNT         26:15
+`define LROC_HDR_TAG          14:9
+`define LROC_HDR_WINDOW       8:7
+`define LROC_HDR_FLAGS        6:1
+`define LROC_HDR_FORMAT       0
 `define LROC_TRAILER_BITS     35
 `define LROC_TRUNC_CNT_W      16
 `define LROC_HEADER_EVCNT_W   16
@@ -289,11 +297,49 @@
 `define LROC_BT_IDLE          8'h1E
 `define LROC_BT_REGISTER      8'h33
 `define LROC_BT_MONITOR       8'h4B
+`define LROC_BT_LUMI_HEADER   8'h55
+`define LROC_BT_LUMI_DATA     8'h66
 `define LROC_SCR_W            58
 `define LROC_SCR_TAP_A        38
 `define LROC_SCR_TAP_B        57
 `define LROC_SCR_SEED         58'h3FF_FFFF_FFFF_FFFF
 `define LROC_SVC_WINDOW       8
+
+// -----------------------------------------------------------------------------
+// Luminosity counts
+// -----------------------------------------------------------------------------
+// region hit counts per crossing: core column 0 to 384, matrix 0 to 12,288
+`define LROC_COL_HITS_W       9
+`define LROC_MATRIX_HITS_W    14
+
+// histogram banks: two saturating bins of bunches 2w and 2w+1 per word
+`ifndef LROC_LUMI_AW
+`define LROC_LUMI_AW          11
+`endif
+`define LROC_LUMI_WORDS       (1 << `LROC_LUMI_AW)
+`define LROC_LUMI_BIN_W       19
+`define LROC_LUMI_WORD_W      39
+`define LROC_LUMI_BIN_EVEN    37:19
+`define LROC_LUMI_BIN_ODD     18:0
+
+// luminosity header block payload
+`define LROC_LH_NIBBLE        55:40
+`define LROC_LH_ORBITS        39:20
+`define LROC_LH_BINS          19:8
+`define LROC_LH_FLAGS         7:0
+`define LROC_LH_NIBBLE_W      16
+`define LROC_LH_ORBITS_W      20
+`define LROC_LH_BINS_W        12
+`define LROC_LFLAG_W          4
+`define LROC_LFLAG_EXTENDED   0
+`define LROC_LFLAG_ORBIT      1
+`define LROC_LFLAG_MRESET     2
+`define LROC_LFLAG_SATURATED  3
+
+// luminosity data block payload
+`define LROC_LD_WORD          50:40
+`define LROC_LD_BIN_EVEN      37:19
+`define LROC_LD_BIN_ODD       18:0
 
 // -----------------------------------------------------------------------------
 // Register map
@@ -333,6 +379,7 @@
 `define LROC_REG_PIX_DATA     8'h11
 `define LROC_REG_PIX_CMD      8'h12
 `define LROC_REG_PIX_RDATA    8'h13
+`define LROC_REG_LUMI_CTRL    8'h14
 `define LROC_REG_CFG_LAST     8'h1F
 
 `define LROC_REG_CNT_FRAMES   8'h20
@@ -347,11 +394,14 @@
 `define LROC_REG_CNT_STALL    8'h29
 `define LROC_REG_CNT_MARKERR  8'h2A
 `define LROC_REG_CNT_TRUNC    8'h2B
+`define LROC_REG_CNT_LUMI_EXT 8'h2C
 `define LROC_REG_STATUS       8'h30
 `define LROC_REG_EVCNT_LO     8'h31
 `define LROC_REG_EVCNT_HI     8'h32
 `define LROC_REG_BCNT         8'h33
 `define LROC_REG_NEXT_TAG     8'h34
+`define LROC_REG_LUMI_STATUS  8'h35
+`define LROC_REG_LUMI_NIBBLE  8'h36
 `define LROC_REG_CNT_CLEAR    8'h3F
 `define LROC_REG_CNT_LOSS0    8'h40
 
@@ -374,6 +424,16 @@
 `define LROC_ST_DESYNC        2
 `define LROC_ST_STAMP_VALID   3
 `define LROC_ST_BC_SYNCED     4
+
+// luminosity control and status bits
+`define LROC_LUMI_CTRL_W      8
+`define LROC_LUMI_EN          0
+`define LROC_LUMI_K           7:4
+`define LROC_LUMI_K_W         4
+`define LROC_LUMI_K_MIN       4'd4
+`define LROC_LUMI_ST_COUNTING 0
+`define LROC_LUMI_ST_READOUT  1
+`define LROC_LUMI_ST_SWEEP    2
 
 `define LROC_CNT_W            16
 `define LROC_CNT_EVENTS       12
