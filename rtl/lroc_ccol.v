@@ -23,6 +23,7 @@ module lroc_ccol (
     input  wire                                      m_mk_ready,
     output wire                                      done,
     output wire [              `LROC_COL_LOSS_W-1:0] loss_sum,
+    output wire [              `LROC_COL_HITS_W-1:0] hit_sum,
     output wire                                      stall,
     output wire                                      rvalid,
     output wire [                 `LROC_RDATA_W-1:0] rdata
@@ -45,6 +46,8 @@ module lroc_ccol (
   localparam GROUP_ROWS = 8;
   localparam GROUPS = RROWS / GROUP_ROWS;
   localparam PART_W = 8;
+  localparam HITS_W = `LROC_COL_HITS_W;
+  localparam HIT_PART_W = 6;
 
   // drain record position in the hit word
   localparam RECORD_LSB = 1;
@@ -133,6 +136,7 @@ module lroc_ccol (
   wire [REGIONS*RECORD_W-1:0] region_record;
   wire [  REGIONS*LOSS_W-1:0] region_loss;
   wire [  REGIONS*LOSS_W-1:0] region_dropped;
+  wire [         REGIONS-1:0] region_hit;
   wire [ REGIONS*RDATA_W-1:0] region_rdata;
 
   wire [           RROWS-1:0] row_req;
@@ -331,6 +335,49 @@ module lroc_ccol (
   assign loss_sum = loss_sum_reg;
 
   // ---------------------------------------------------------------------------
+  // Hit sum
+  // ---------------------------------------------------------------------------
+  // Same groups and depth as the loss sum, so the count of the regions'
+  // crossing x leaves in crossing x + 2 beside its losses.
+  reg [HIT_PART_W-1:0] hit_part_reg[0:GROUPS-1];
+  reg [HIT_PART_W-1:0] hit_part_next[0:GROUPS-1];
+  reg [HITS_W-1:0] hit_total_next;
+  reg [HITS_W-1:0] hit_sum_reg;
+
+  always @* begin
+    for (i = 0; i < GROUPS; i = i + 1) begin
+      hit_part_next[i] = {HIT_PART_W{1'b0}};
+    end
+    for (i = 0; i < REGIONS; i = i + 1) begin
+      hit_part_next[i/(GROUP_ROWS*RCOLS)] = hit_part_next[i/(GROUP_ROWS*RCOLS)] +
+          {{(HIT_PART_W - 1) {1'b0}}, region_hit[i]};
+    end
+  end
+
+  always @* begin
+    hit_total_next = {HITS_W{1'b0}};
+    for (i = 0; i < GROUPS; i = i + 1) begin
+      hit_total_next = hit_total_next + {{(HITS_W - HIT_PART_W) {1'b0}}, hit_part_reg[i]};
+    end
+  end
+
+  always @(posedge clk_bx) begin
+    if (rst_any_bx) begin
+      for (i = 0; i < GROUPS; i = i + 1) begin
+        hit_part_reg[i] <= {HIT_PART_W{1'b0}};
+      end
+      hit_sum_reg <= {HITS_W{1'b0}};
+    end else begin
+      for (i = 0; i < GROUPS; i = i + 1) begin
+        hit_part_reg[i] <= hit_part_next[i];
+      end
+      hit_sum_reg <= hit_total_next;
+    end
+  end
+
+  assign hit_sum = hit_sum_reg;
+
+  // ---------------------------------------------------------------------------
   // Configuration read back
   // ---------------------------------------------------------------------------
   reg                rvalid_reg;
@@ -400,6 +447,7 @@ module lroc_ccol (
             .drain_record(region_record[INDEX*RECORD_W+:RECORD_W]),
             .loss        (region_loss[INDEX*LOSS_W+:LOSS_W]),
             .dropped     (region_dropped[INDEX*LOSS_W+:LOSS_W]),
+            .hit         (region_hit[INDEX]),
             .cfg_we      (cfg_we_vec[INDEX*PIXELS+:PIXELS]),
             .cfg_wdata   (cw_reg[`LROC_CW_CFG_DATA]),
             .cfg_rd_sel  (cfg_rd_vec[INDEX]),

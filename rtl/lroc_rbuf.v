@@ -25,6 +25,7 @@ module lroc_rbuf (
     output wire [                      `LROC_LOSS_W-1:0] loss,
     output wire [                      `LROC_LOSS_W-1:0] dropped,
     input  wire [                       `LROC_MAP_W-1:0] hit_map,
+    output wire                                          hit_formed,
     output wire                                          hit_stored,
     output wire [                     `LROC_ENTRY_W-1:0] hit_entry,
     input  wire [              `LROC_PIX_PER_REGION-1:0] tot_we,
@@ -186,6 +187,7 @@ module lroc_rbuf (
   assign free_vec = ~(hit_reg | tagged_reg);
   assign free_first = free_vec & (~free_vec + ENTRY_ONE);
   assign hit_try = (|hit_map) & stamp_valid_reg & keep;
+  assign hit_formed = hit_try;
   assign hit_stored = hit_try & (|free_vec) & ~stamp_jump;
   assign hit_lost = hit_try & ~hit_stored;
   assign take_vec = free_first & {ENTRIES{hit_stored}};

@@ -39,13 +39,13 @@ set_output_delay -clock clk_per -min $io_min $per_outputs
 # The farthest column base lies about 6.4 mm of wire from the periphery, more
 # than one clk_per period can carry. The periphery therefore writes the column
 # inputs at the end of phase 7 and holds them to the crossing edge (two
-# periods), reads done and the read data in phase 2 (three periods), and counts
-# loss and stall in phase 1 (two periods). The bound checkers assert that the
-# launching flops hold still in these windows.
+# periods), reads done and the read data in phase 2 (three periods), and takes
+# the loss and hit sums and stall in phase 1 (two periods). The bound checkers
+# assert that the launching flops hold still in these windows.
 set col_inputs [get_pins -quiet -hierarchical {*u_ccol/cw_i* *u_ccol/latency_eff*
                                                 *u_ccol/col_masked}]
 set col_reads  [get_pins -quiet -hierarchical {*u_ccol/done *u_ccol/rvalid *u_ccol/rdata*}]
-set col_counts [get_pins -quiet -hierarchical {*u_ccol/loss_sum* *u_ccol/stall}]
+set col_counts [get_pins -quiet -hierarchical {*u_ccol/loss_sum* *u_ccol/hit_sum* *u_ccol/stall}]
 
 if {[llength $col_inputs] > 0} {
   set_multicycle_path -setup -start 2 -through $col_inputs

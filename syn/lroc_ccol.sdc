@@ -28,7 +28,7 @@ set bx_min    [expr {0.01 * $bx_period}]
 set per_inputs    [get_ports {inj_pulse}]
 set per_outputs   [get_ports {inj_o*}]
 set cross_inputs  [get_ports {cw_i* latency_eff* col_masked}]
-set cross_outputs [get_ports {done loss_sum* stall rvalid rdata*}]
+set cross_outputs [get_ports {done loss_sum* hit_sum* stall rvalid rdata*}]
 set bx_inputs     [get_ports {rst_bx rst_any_bx col_index* disc_i* m_hit_ready m_mk_ready}]
 set bx_outputs    [get_ports {trim_o* m_hit_valid m_hit_data* m_mk_valid m_mk_data*}]
 

@@ -14,7 +14,8 @@ source [file join [file dirname [file normalize [info script]]] lroc.sdc]
 # -----------------------------------------------------------------------------
 # The clk_per ports share the windows of lroc.sdc between periphery, wire to
 # the farthest column and column. The periphery keeps 500 ps for the column
-# inputs, 2,000 ps for done and the read data and 1,000 ps for loss and stall.
+# inputs, 2,000 ps for done and the read data and 1,000 ps for the loss and hit
+# sums and stall.
 # The column keeps 500 ps of each, as lroc_ccol.sdc gives it, and the wire the
 # rest. The injection strobe is not captured on the way and keeps a single
 # period. The clk_bx ports share one crossing as before.
@@ -32,7 +33,7 @@ set col_bx_min   [expr {0.01 * $bx_period}]
 set col_inj_outputs [get_ports -quiet {col*_inj_pulse}]
 set col_per_outputs [get_ports -quiet {col*_cw_i* col*_latency_eff* col*_col_masked}]
 set col_read_inputs [get_ports -quiet {col*_done col*_rvalid col*_rdata*}]
-set col_cnt_inputs  [get_ports -quiet {col*_loss_sum* col*_stall}]
+set col_cnt_inputs  [get_ports -quiet {col*_loss_sum* col*_hit_sum* col*_stall}]
 set col_bx_outputs  [get_ports -quiet {col*_rst_bx col*_rst_any_bx col*_col_index* col*_m_hit_ready
                                        col*_m_mk_ready}]
 set col_bx_inputs   [get_ports -quiet {col*_m_hit_valid col*_m_hit_data* col*_m_mk_valid

@@ -14,7 +14,9 @@ module lroc_ccol_chk (
     input wire                      m_mk_valid,
     input wire                      m_mk_ready,
     input wire [`LROC_MARKER_W-1:0] m_mk_data,
-    input wire                      done
+    input wire                      done,
+    input wire [ `LROC_REGIONS-1:0] region_hit,
+    input wire [`LROC_COL_HITS_W-1:0] hit_sum
 );
 
   localparam COUNT_W = `LROC_HITCNT_W;
@@ -37,6 +39,19 @@ module lroc_ccol_chk (
   reg               closed_reg;
   reg               mk_write_reg;
   reg [COUNT_W-1:0] hits_reg;
+
+  // region hit pulses of the two crossings before
+  reg [`LROC_COL_HITS_W-1:0] pulses_reg[0:1];
+
+  always @(posedge clk_bx) begin
+    if (rst) begin
+      pulses_reg[0] <= {`LROC_COL_HITS_W{1'b0}};
+      pulses_reg[1] <= {`LROC_COL_HITS_W{1'b0}};
+    end else begin
+      pulses_reg[0] <= `LROC_COL_HITS_W'($countones(region_hit));
+      pulses_reg[1] <= pulses_reg[0];
+    end
+  end
 
   assign hits_now = (op_drain & ~busy_reg) ? {COUNT_W{1'b0}} : hits_reg;
 
@@ -91,6 +106,7 @@ module lroc_ccol_chk (
       assert (!mk_write || (m_mk_data[`LROC_MK_HITS] == hits_now));
       assert (done == mk_write_reg);
       assert (!(op_drain && busy_reg));
+      assert (hit_sum == pulses_reg[1]);
     end
   end
 `else
@@ -135,6 +151,11 @@ module lroc_ccol_chk (
   assert property (@(posedge clk_bx) disable iff (check_off) done == mk_write_reg)
   else $error("done is not high exactly in the crossing after a marker");
 
+  a_hit_sum :
+  assert property (@(posedge clk_bx) disable iff (check_off) hit_sum == pulses_reg[1])
+  else $error("hit sum %0d differs from the %0d region hits two crossings before", hit_sum,
+               pulses_reg[1]);
+
   a_drain_idle :
   assert property (@(posedge clk_bx) disable iff (check_off) !(op_drain && busy_reg))
   else $error("drain op while a drain is active");
@@ -153,5 +174,7 @@ bind lroc_ccol lroc_ccol_chk u_ccol_chk (
     .m_mk_valid  (m_mk_valid),
     .m_mk_ready  (m_mk_ready),
     .m_mk_data   (m_mk_data),
-    .done        (done)
+    .done        (done),
+    .region_hit  (region_hit),
+    .hit_sum     (hit_sum)
 );

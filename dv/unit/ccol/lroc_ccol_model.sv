@@ -116,12 +116,14 @@ package lroc_ccol_model_pkg;
     bit                granted;
     int                loss_lo;
     int                loss_hi;
+    int                hits;
 
     // statistics
     int                n_hits;
     int                n_markers;
     int                n_dropped;
     int                n_lost;
+    int                n_formed;
 
     function new(bit [4:0] index);
       col_index = index;
@@ -184,6 +186,7 @@ package lroc_ccol_model_pkg;
       granted = 1'b0;
       loss_lo = 0;
       loss_hi = 0;
+      hits = 0;
 
       // column base in reset
       if (rst_any) begin
@@ -259,6 +262,8 @@ package lroc_ccol_model_pkg;
         out = r[i].step(rin, region_disc(disc, i));
         loss_lo += out.loss_lo;
         loss_hi += out.loss_hi;
+        hits += out.formed;
+        n_formed += out.formed;
         if (out.lost_hit) n_lost++;
         if (count_drop) drain_dropped += out.dropped_lo;
         if (read_now && i == read_region) begin

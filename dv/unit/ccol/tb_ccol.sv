@@ -22,6 +22,8 @@ module tb_ccol;
   localparam int SAMPLE_AT = 95;
   localparam int MAX_ERRORS = 20;
   localparam int MAX_DELAY = 8;
+  // column count of the regions' crossing x in crossing x + 2
+  localparam int HIT_SUM_DELAY = 2;
   localparam int FIFO_WORDS = `LROC_EOC_HIT_DEPTH;
 
   logic clk_bx;
@@ -66,6 +68,7 @@ module tb_ccol;
   logic                                      mk_ready;
   logic                                      done;
   logic [              `LROC_COL_LOSS_W-1:0] loss_sum;
+  logic [              `LROC_COL_HITS_W-1:0] hit_sum;
   logic                                      stall;
   logic                                      rvalid;
   logic [                 `LROC_RDATA_W-1:0] rdata;
@@ -96,6 +99,7 @@ module tb_ccol;
       .m_mk_ready (mk_ready),
       .done       (done),
       .loss_sum   (loss_sum),
+      .hit_sum    (hit_sum),
       .stall      (stall),
       .rvalid     (rvalid),
       .rdata      (rdata)
@@ -169,6 +173,8 @@ module tb_ccol;
   int                 exp_loss_hi      [int];
   bit                 dut_grant        [int];
   bit                 exp_grant        [int];
+  int                 dut_hits         [int];
+  int                 exp_hits         [int];
   bit                 excluded         [int];
   bit                 grant_series_on;
   bit                 allow_stall;
@@ -417,6 +423,7 @@ module tb_ccol;
       mk_written_prev = mk_hs;
       dut_loss[now]   = loss_sum;
       dut_grant[now]  = hit_hs;
+      dut_hits[now]   = hit_sum;
       if (in_reset || !checking) excluded[now] = 1'b1;
 
       if (trace)
@@ -441,6 +448,7 @@ module tb_ccol;
       exp_loss_lo[now] = model.loss_lo;
       exp_loss_hi[now] = model.loss_hi;
       exp_grant[now] = model.granted;
+      exp_hits[now] = model.hits;
       exp_rvalid = model.rvalid;
       exp_rdata_known = model.rdata_known;
       exp_rdata = model.rdata;
@@ -574,7 +582,11 @@ module tb_ccol;
   // The loss sum and the FIFO writes follow the regions after a fixed delay
   // that the documents leave to the design; each series must match the model
   // with one delay throughout.
-  function automatic int series_delay(string what, bit grant);
+  localparam int SERIES_LOSS = 0;
+  localparam int SERIES_GRANT = 1;
+  localparam int SERIES_HITS = 2;
+
+  function automatic int series_delay(string what, int kind);
     int first = -1;
     int total = 0;
     for (int d = 0; d <= MAX_DELAY; d++) begin
@@ -583,15 +595,20 @@ module tb_ccol;
         bit skip = 1'b0;
         for (int k = x - MAX_DELAY; k <= x + 1; k++) if (excluded.exists(k)) skip = 1'b1;
         if (skip) continue;
-        if (grant) ok = dut_grant[x] == exp_grant[x-d];
-        else ok = dut_loss[x] >= exp_loss_lo[x-d] && dut_loss[x] <= exp_loss_hi[x-d];
+        case (kind)
+          SERIES_GRANT: ok = dut_grant[x] == exp_grant[x-d];
+          SERIES_HITS:  ok = dut_hits[x] == exp_hits[x-d];
+          default:      ok = dut_loss[x] >= exp_loss_lo[x-d] && dut_loss[x] <= exp_loss_hi[x-d];
+        endcase
       end
       if (ok) begin
         first = d;
         break;
       end
     end
-    for (int x = 0; x < now; x++) total += grant ? exp_grant[x] : exp_loss_lo[x];
+    for (int x = 0; x < now; x++)
+    total += kind == SERIES_GRANT ? int'(exp_grant[x]) :
+             kind == SERIES_HITS ? exp_hits[x] : exp_loss_lo[x];
     if (first < 0) fail($sformatf("%s series matches the model at no fixed delay", what));
     else
       $display(
@@ -1276,16 +1293,26 @@ module tb_ccol;
     for (int k = 0; k < 3000 && draining && done_count == done_seen; k++) xing();
     tick(20);
     settle();
-    $display("random: %0d hits, %0d markers, %0d dropped, %0d region hits lost", model.n_hits,
-             model.n_markers, model.n_dropped, model.n_lost);
+    $display("random: %0d hits, %0d markers, %0d dropped, %0d region hits formed, %0d lost",
+             model.n_hits, model.n_markers, model.n_dropped, model.n_formed, model.n_lost);
   endtask
 
   // ---------------------------------------------------------------------------
   // Test selection
   // ---------------------------------------------------------------------------
   task automatic finish_test();
-    if (grant_series_on) void'(series_delay("FIFO write", 1'b1));
-    void'(series_delay("loss sum", 1'b0));
+    int loss_delay;
+    int hits_delay;
+    if (grant_series_on) void'(series_delay("FIFO write", SERIES_GRANT));
+    loss_delay = series_delay("loss sum", SERIES_LOSS);
+    hits_delay = series_delay("hit sum", SERIES_HITS);
+    // The periphery takes both sums in one crossing, so they must share the
+    // delay of the documents.
+    if (model.n_formed > 0 && hits_delay != HIT_SUM_DELAY)
+      fail($sformatf("hit sum delay %0d crossings, expected %0d", hits_delay, HIT_SUM_DELAY));
+    if (model.n_formed > 0 && model.n_lost > 0 && loss_delay >= 0 && loss_delay != hits_delay)
+      fail($sformatf("hit sum delay %0d differs from the loss sum delay %0d", hits_delay,
+                     loss_delay));
     $display(
         "%s: %0d crossings, %0d hand checks, %0d drains, %0d drops, %0d reloads, %0d resets, %0d reads, %0d writes, %0d stalls",
         test_name, now, hand_checks, n_drains, n_drops, n_reloads, n_resets, n_reads, n_writes,

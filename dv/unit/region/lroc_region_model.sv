@@ -70,6 +70,7 @@ package lroc_region_model_pkg;
     bit        stored;
     int        alloc_entry;
     bit        lost_hit;
+    bit        formed;
   } region_out_t;
 
   function automatic region_in_t idle_inputs(bit [8:0] latency_eff);
@@ -119,6 +120,7 @@ package lroc_region_model_pkg;
     int                 hits_lost;
     int                 hits_tagged;
     int                 reload_losses;
+    int                 hits_formed;
 
     function new();
       reset_all();
@@ -329,6 +331,13 @@ package lroc_region_model_pkg;
             if (pend_count[p] < TOT_OVF) pend_count[p]++;
           end
         end
+      end
+
+      // A region hit is formed by the leading edges of an unmasked region out
+      // of reset with valid stamps, whether it is then stored or lost.
+      if (edges != 0 && stamp_valid) begin
+        out.formed = 1'b1;
+        hits_formed++;
       end
 
       // allocation against the entries free at the start of the crossing

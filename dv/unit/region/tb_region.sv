@@ -66,6 +66,7 @@ module tb_region;
   logic [                                 21:0] drain_record;
   logic [                     `LROC_LOSS_W-1:0] loss;
   logic [                     `LROC_LOSS_W-1:0] dropped;
+  logic                                         hit;
   logic [             `LROC_PIX_PER_REGION-1:0] cfg_we;
   logic [                   `LROC_PIXCFG_W-1:0] cfg_wdata;
   logic                                         cfg_rd_sel;
@@ -98,6 +99,7 @@ module tb_region;
       .drain_record(drain_record),
       .loss        (loss),
       .dropped     (dropped),
+      .hit         (hit),
       .cfg_we      (cfg_we),
       .cfg_wdata   (cfg_wdata),
       .cfg_rd_sel  (cfg_rd_sel),
@@ -138,6 +140,7 @@ module tb_region;
   bit          [21:0] s_record;
   int                 s_loss;
   int                 s_dropped;
+  bit                 s_hit;
   bit          [ 8:0] s_rdata;
 
   // statistics
@@ -248,6 +251,8 @@ module tb_region;
   endfunction
 
   function automatic void compare(region_out_t exp);
+    if (checking && s_hit !== exp.formed)
+      fail($sformatf("hit pulse %b, expected %b", s_hit, exp.formed));
     if (!checking || !exp.check) return;
     if ($isunknown(loss) || s_loss < exp.loss_lo || s_loss > exp.loss_hi)
       fail($sformatf("loss %0d, expected %0d to %0d", loss, exp.loss_lo, exp.loss_hi));
@@ -293,6 +298,7 @@ module tb_region;
       s_record  = drain_record;
       s_loss    = loss;
       s_dropped = dropped;
+      s_hit     = hit;
       s_rdata   = cfg_rdata;
       if (checking) check_static();
       last = model.step(in, disc_i);
@@ -1211,8 +1217,9 @@ module tb_region;
       xing();
       if (draining && !model.holds_tag(drain_tag_q)) draining = 1'b0;
     end
-    $display("random: %0d hits stored, %0d lost, %0d tagged, %0d reload losses, %0d grants",
-             model.hits_stored, model.hits_lost, model.hits_tagged, model.reload_losses, n_grants);
+    $display("random: %0d hits formed, %0d stored, %0d lost, %0d tagged, %0d reload losses, %0d grants",
+             model.hits_formed, model.hits_stored, model.hits_lost, model.hits_tagged,
+             model.reload_losses, n_grants);
   endtask
 
   // ---------------------------------------------------------------------------
