@@ -30,6 +30,8 @@ module lroc_cfg #(
     output wire [   `LROC_INJ_WIDTH_W-1:0] cfg_inj_width,
     output wire [`LROC_MON_INTERVAL_W-1:0] cfg_mon_interval,
     output wire [`LROC_DSY_INTERVAL_W-1:0] cfg_dsy_interval,
+    output wire                            cfg_lumi_enable,
+    output wire [      `LROC_LUMI_K_W-1:0] cfg_lumi_k,
     output wire                            latency_written,
     output wire                            orbit_written,
     output wire                            correction,
@@ -101,7 +103,8 @@ module lroc_cfg #(
   wire [                    15:0] pix_addr_q;
   wire [      `LROC_PIXCFG_W-1:0] pix_data_q;
   wire [                OP_W-1:0] pix_cmd_q;
-  wire [                    17:0] corrected;
+  wire [        `LROC_LUMI_K_W:0] lumi_ctrl_q;
+  wire [                    18:0] corrected;
 
   lroc_tmr #(
       .WIDTH      (`LROC_STAMP_W),
@@ -320,6 +323,19 @@ module lroc_cfg #(
       .corrected(corrected[17])
   );
 
+  // k in bits 4:1, enable in bit 0
+  lroc_tmr #(
+      .WIDTH      (`LROC_LUMI_K_W + 1),
+      .RESET_VALUE(5'd0)
+  ) u_lumi_ctrl (
+      .clk      (clk_per),
+      .rst      (rst_per),
+      .wr_en    (wr_hit(local_wr, s_reg_addr, `LROC_REG_LUMI_CTRL)),
+      .wr_data  ({s_reg_wdata[`LROC_LUMI_K], s_reg_wdata[`LROC_LUMI_EN]}),
+      .q        (lumi_ctrl_q),
+      .corrected(corrected[18])
+  );
+
   // ---------------------------------------------------------------------------
   // Settings
   // ---------------------------------------------------------------------------
@@ -328,27 +344,30 @@ module lroc_cfg #(
   wire [MASK_W-1:0] col_mask_all;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign col_mask_all     = {colmask_hi_q, colmask_lo_q};
+  assign col_mask_all = {colmask_hi_q, colmask_lo_q};
 
-  assign cfg_latency      = latency_q;
-  assign cfg_window       = window_q;
+  assign cfg_latency = latency_q;
+  assign cfg_window = window_q;
   assign cfg_request_mode = mode_q[`LROC_MODE_REQUEST];
-  assign cfg_tree_format  = mode_q[`LROC_MODE_TREE];
-  assign cfg_timeout      = timeout_q;
-  assign cfg_hit_cap      = hit_cap_q;
-  assign cfg_pack_hold    = pack_hold_q;
-  assign cfg_lanes        = lanes_q;
-  assign cfg_col_mask     = col_mask_all[N_COL-1:0];
-  assign cfg_orbit        = orbit_q;
-  assign cfg_inj_auto     = inj_ctrl_q;
-  assign cfg_inj_coarse   = inj_delay_q[8:0];
-  assign cfg_inj_fine     = inj_delay_q[12:9];
-  assign cfg_inj_width    = inj_width_q;
+  assign cfg_tree_format = mode_q[`LROC_MODE_TREE];
+  assign cfg_timeout = timeout_q;
+  assign cfg_hit_cap = hit_cap_q;
+  assign cfg_pack_hold = pack_hold_q;
+  assign cfg_lanes = lanes_q;
+  assign cfg_col_mask = col_mask_all[N_COL-1:0];
+  assign cfg_orbit = orbit_q;
+  assign cfg_inj_auto = inj_ctrl_q;
+  assign cfg_inj_coarse = inj_delay_q[8:0];
+  assign cfg_inj_fine = inj_delay_q[12:9];
+  assign cfg_inj_width = inj_width_q;
   assign cfg_mon_interval = mon_interval_q;
   assign cfg_dsy_interval = dsy_interval_q;
+  assign cfg_lumi_enable = lumi_ctrl_q[0];
+  assign cfg_lumi_k       = (lumi_ctrl_q[`LROC_LUMI_K_W:1] < `LROC_LUMI_K_MIN) ? `LROC_LUMI_K_MIN :
+                            lumi_ctrl_q[`LROC_LUMI_K_W:1];
 
-  assign latency_written  = wr_hit(local_wr, s_reg_addr, `LROC_REG_LATENCY);
-  assign orbit_written    = wr_hit(local_wr, s_reg_addr, `LROC_REG_ORBIT);
+  assign latency_written = wr_hit(local_wr, s_reg_addr, `LROC_REG_LATENCY);
+  assign orbit_written = wr_hit(local_wr, s_reg_addr, `LROC_REG_ORBIT);
 
   reg correction_reg;
 
@@ -389,27 +408,31 @@ module lroc_cfg #(
 
   always @* begin
     case (s_reg_addr)
-      `LROC_REG_ID:           local_rdata = `LROC_CHIP_ID;
-      `LROC_REG_LATENCY:      local_rdata = {{(DATA_W - `LROC_STAMP_W) {1'b0}}, latency_q};
-      `LROC_REG_WINDOW:       local_rdata = {{(DATA_W - 2) {1'b0}}, window_q};
-      `LROC_REG_MODE:         local_rdata = {{(DATA_W - `LROC_MODE_W) {1'b0}}, mode_q};
-      `LROC_REG_TIMEOUT:      local_rdata = timeout_q;
-      `LROC_REG_HIT_CAP:      local_rdata = {{(DATA_W - `LROC_HITCAP_W) {1'b0}}, hit_cap_q};
-      `LROC_REG_PACK_HOLD:    local_rdata = {{(DATA_W - 8) {1'b0}}, pack_hold_q};
-      `LROC_REG_LANES:        local_rdata = {{(DATA_W - 2) {1'b0}}, lanes_q};
-      `LROC_REG_COLMASK_LO:   local_rdata = colmask_lo_q;
-      `LROC_REG_COLMASK_HI:   local_rdata = colmask_hi_q;
-      `LROC_REG_ORBIT:        local_rdata = {{(DATA_W - `LROC_BCNT_W) {1'b0}}, orbit_q};
-      `LROC_REG_INJ_CTRL:     local_rdata = {{(DATA_W - 1) {1'b0}}, inj_ctrl_q};
-      `LROC_REG_INJ_DELAY:    local_rdata = {inj_delay_q[12:9], 3'd0, inj_delay_q[8:0]};
-      `LROC_REG_INJ_WIDTH:    local_rdata = {{(DATA_W - 8) {1'b0}}, inj_width_q};
+      `LROC_REG_ID: local_rdata = `LROC_CHIP_ID;
+      `LROC_REG_LATENCY: local_rdata = {{(DATA_W - `LROC_STAMP_W) {1'b0}}, latency_q};
+      `LROC_REG_WINDOW: local_rdata = {{(DATA_W - 2) {1'b0}}, window_q};
+      `LROC_REG_MODE: local_rdata = {{(DATA_W - `LROC_MODE_W) {1'b0}}, mode_q};
+      `LROC_REG_TIMEOUT: local_rdata = timeout_q;
+      `LROC_REG_HIT_CAP: local_rdata = {{(DATA_W - `LROC_HITCAP_W) {1'b0}}, hit_cap_q};
+      `LROC_REG_PACK_HOLD: local_rdata = {{(DATA_W - 8) {1'b0}}, pack_hold_q};
+      `LROC_REG_LANES: local_rdata = {{(DATA_W - 2) {1'b0}}, lanes_q};
+      `LROC_REG_COLMASK_LO: local_rdata = colmask_lo_q;
+      `LROC_REG_COLMASK_HI: local_rdata = colmask_hi_q;
+      `LROC_REG_ORBIT: local_rdata = {{(DATA_W - `LROC_BCNT_W) {1'b0}}, orbit_q};
+      `LROC_REG_INJ_CTRL: local_rdata = {{(DATA_W - 1) {1'b0}}, inj_ctrl_q};
+      `LROC_REG_INJ_DELAY: local_rdata = {inj_delay_q[12:9], 3'd0, inj_delay_q[8:0]};
+      `LROC_REG_INJ_WIDTH: local_rdata = {{(DATA_W - 8) {1'b0}}, inj_width_q};
       `LROC_REG_MON_INTERVAL: local_rdata = mon_interval_q;
       `LROC_REG_DSY_INTERVAL: local_rdata = dsy_interval_q;
-      `LROC_REG_PIX_ADDR:     local_rdata = pix_addr_q;
-      `LROC_REG_PIX_DATA:     local_rdata = {{(DATA_W - `LROC_PIXCFG_W) {1'b0}}, pix_data_q};
-      `LROC_REG_PIX_CMD:      local_rdata = {{(DATA_W - OP_W) {1'b0}}, pix_cmd_q};
-      `LROC_REG_PIX_RDATA:    local_rdata = {{(DATA_W - RDATA_W) {1'b0}}, pix_rdata_reg};
-      default:                local_rdata = {DATA_W{1'b0}};
+      `LROC_REG_PIX_ADDR: local_rdata = pix_addr_q;
+      `LROC_REG_PIX_DATA: local_rdata = {{(DATA_W - `LROC_PIXCFG_W) {1'b0}}, pix_data_q};
+      `LROC_REG_PIX_CMD: local_rdata = {{(DATA_W - OP_W) {1'b0}}, pix_cmd_q};
+      `LROC_REG_PIX_RDATA: local_rdata = {{(DATA_W - RDATA_W) {1'b0}}, pix_rdata_reg};
+      `LROC_REG_LUMI_CTRL:
+      local_rdata = {
+        {(DATA_W - `LROC_LUMI_CTRL_W) {1'b0}}, lumi_ctrl_q[`LROC_LUMI_K_W:1], 3'd0, lumi_ctrl_q[0]
+      };
+      default: local_rdata = {DATA_W{1'b0}};
     endcase
   end
 

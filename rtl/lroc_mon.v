@@ -1,5 +1,5 @@
 // =============================================================================
-// lroc_mon.v : monitoring, bunch count, stamps and injection
+// lroc_mon.v : monitoring, bunch count, stamps, injection, service blocks
 // =============================================================================
 `include "lroc_defs.vh"
 
@@ -47,6 +47,9 @@ module lroc_mon #(
     input  wire [         `LROC_STAMP_W-1:0] s_stamp_rsp_data,
     input  wire [N_COL*`LROC_COL_LOSS_W-1:0] col_loss,
     input  wire [                 N_COL-1:0] col_stall,
+    input  wire                              lumi_ext,
+    input  wire [                       2:0] lumi_status,
+    input  wire [     `LROC_LH_NIBBLE_W-1:0] lumi_nibble,
     output wire [          `LROC_BCNT_W-1:0] bcnt,
     output wire                              bc_err,
     output wire                              desync,
@@ -58,6 +61,9 @@ module lroc_mon #(
     input  wire [         `LROC_RADDR_W-1:0] s_rb_addr,
     input  wire [       `LROC_RDATA16_W-1:0] s_rb_data,
     output wire                              s_rb_ready,
+    input  wire                              s_lumi_valid,
+    input  wire [         `LROC_BLOCK_W-1:0] s_lumi_block,
+    output wire                              s_lumi_ready,
     output wire                              m_svc_valid,
     output wire [         `LROC_BLOCK_W-1:0] m_svc_block,
     input  wire                              m_svc_ready
@@ -171,6 +177,7 @@ module lroc_mon #(
       .rst_per    (rst_per),
       .clear      (clear),
       .events     (events),
+      .lumi_ext   (lumi_ext),
       .loss_sample(sample),
       .col_loss   (col_loss),
       .rd_addr    (s_mon_addr),
@@ -190,12 +197,14 @@ module lroc_mon #(
 
   always @* begin
     case (s_mon_addr)
-      `LROC_REG_STATUS:   rdata_next = status;
-      `LROC_REG_EVCNT_LO: rdata_next = evcnt[15:0];
-      `LROC_REG_EVCNT_HI: rdata_next = evcnt[31:16];
-      `LROC_REG_BCNT:     rdata_next = {{(DATA_W - `LROC_BCNT_W) {1'b0}}, bcnt_now};
-      `LROC_REG_NEXT_TAG: rdata_next = {{(DATA_W - `LROC_TAG_W) {1'b0}}, next_tag};
-      default:            rdata_next = rd_count;
+      `LROC_REG_STATUS:      rdata_next = status;
+      `LROC_REG_EVCNT_LO:    rdata_next = evcnt[15:0];
+      `LROC_REG_EVCNT_HI:    rdata_next = evcnt[31:16];
+      `LROC_REG_BCNT:        rdata_next = {{(DATA_W - `LROC_BCNT_W) {1'b0}}, bcnt_now};
+      `LROC_REG_NEXT_TAG:    rdata_next = {{(DATA_W - `LROC_TAG_W) {1'b0}}, next_tag};
+      `LROC_REG_LUMI_STATUS: rdata_next = {{(DATA_W - 3) {1'b0}}, lumi_status};
+      `LROC_REG_LUMI_NIBBLE: rdata_next = lumi_nibble;
+      default:               rdata_next = rd_count;
     endcase
   end
 
@@ -224,6 +233,9 @@ module lroc_mon #(
       .s_rb_addr       (s_rb_addr),
       .s_rb_data       (s_rb_data),
       .s_rb_ready      (s_rb_ready),
+      .s_lumi_valid    (s_lumi_valid),
+      .s_lumi_block    (s_lumi_block),
+      .s_lumi_ready    (s_lumi_ready),
       .m_svc_valid     (m_svc_valid),
       .m_svc_block     (m_svc_block),
       .m_svc_ready     (m_svc_ready)

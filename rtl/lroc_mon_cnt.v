@@ -10,6 +10,7 @@ module lroc_mon_cnt #(
     input  wire                              rst_per,
     input  wire                              clear,
     input  wire [      `LROC_CNT_EVENTS-1:0] events,
+    input  wire                              lumi_ext,
     input  wire                              loss_sample,
     input  wire [N_COL*`LROC_COL_LOSS_W-1:0] col_loss,
     input  wire [         `LROC_RADDR_W-1:0] rd_addr,
@@ -46,6 +47,19 @@ module lroc_mon_cnt #(
       assign event_flat[idx*CNT_W+:CNT_W] = count_reg;
     end
   endgenerate
+
+  // ---------------------------------------------------------------------------
+  // Extended nibbles
+  // ---------------------------------------------------------------------------
+  // Kept apart from the event counters, which the monitoring blocks step
+  // through.
+  reg [CNT_W-1:0] lumi_ext_reg;
+
+  always @(posedge clk_per) begin
+    if (rst_per || clear) lumi_ext_reg <= {CNT_W{1'b0}};
+    else if (lumi_ext && (lumi_ext_reg != CNT_MAX))
+      lumi_ext_reg <= lumi_ext_reg + {{(CNT_W - 1) {1'b0}}, 1'b1};
+  end
 
   // ---------------------------------------------------------------------------
   // Region-loss counters
@@ -87,7 +101,9 @@ module lroc_mon_cnt #(
     end
   endfunction
 
-  assign rd_value = lookup(rd_addr, event_flat, loss_flat);
+  assign rd_value = (rd_addr == `LROC_REG_CNT_LUMI_EXT) ? lumi_ext_reg : lookup(
+      rd_addr, event_flat, loss_flat
+  );
   assign block_value = lookup(block_addr, event_flat, loss_flat);
 
 endmodule

@@ -1,5 +1,5 @@
 // =============================================================================
-// lroc_mon_svc.v : register and monitoring blocks for lane 0
+// lroc_mon_svc.v : register, monitoring and luminosity blocks for lane 0
 // =============================================================================
 `include "lroc_defs.vh"
 
@@ -18,6 +18,9 @@ module lroc_mon_svc #(
     input  wire [       `LROC_RADDR_W-1:0] s_rb_addr,
     input  wire [     `LROC_RDATA16_W-1:0] s_rb_data,
     output wire                            s_rb_ready,
+    input  wire                            s_lumi_valid,
+    input  wire [       `LROC_BLOCK_W-1:0] s_lumi_block,
+    output wire                            s_lumi_ready,
     output wire                            m_svc_valid,
     output wire [       `LROC_BLOCK_W-1:0] m_svc_block,
     input  wire                            m_svc_ready
@@ -47,6 +50,7 @@ module lroc_mon_svc #(
   wire                  interval_done;
   wire                  mon_fire;
   wire                  mon_take;
+  wire                  lumi_take;
 
   assign interval_done = (interval_reg + {{(INTERVAL_W - 1) {1'b0}}, 1'b1}) >= cfg_mon_interval;
   assign mon_fire      = (bx_phase == `LROC_PHASE_LAST) & (cfg_mon_interval != {INTERVAL_W{1'b0}}) &
@@ -102,8 +106,24 @@ module lroc_mon_svc #(
   assign push       = s_rb_valid & s_rb_ready;
   assign load       = ~out_valid_reg | m_svc_ready;
   assign pop        = load & (count_reg != {COUNT_W{1'b0}});
-  assign mon_take   = load & ~pop & mon_due_reg;
   assign head       = queue_reg[rd_ptr_reg];
+
+  // ---------------------------------------------------------------------------
+  // Monitoring and luminosity turns
+  // ---------------------------------------------------------------------------
+  // Register blocks go first. Monitoring and luminosity blocks alternate when
+  // both wait, so neither can hold the other off for more than one block.
+  reg lumi_turn_reg;
+
+  assign mon_take     = load & ~pop & mon_due_reg & (~s_lumi_valid | ~lumi_turn_reg);
+  assign lumi_take    = load & ~pop & s_lumi_valid & (~mon_due_reg | lumi_turn_reg);
+  assign s_lumi_ready = lumi_take;
+
+  always @(posedge clk_per) begin
+    if (rst_per) lumi_turn_reg <= 1'b0;
+    else if (mon_take) lumi_turn_reg <= 1'b1;
+    else if (lumi_take) lumi_turn_reg <= 1'b0;
+  end
 
   integer slot;
   always @(posedge clk_per) begin
@@ -132,11 +152,12 @@ module lroc_mon_svc #(
       out_register_reg <= 1'b0;
       out_block_reg    <= {BLOCK_W{1'b0}};
     end else if (load) begin
-      out_valid_reg    <= pop | mon_take;
+      out_valid_reg    <= pop | mon_take | lumi_take;
       out_register_reg <= pop;
       if (pop) out_block_reg <= {`LROC_BT_REGISTER, head, {(BLOCK_W - 8 - ENTRY_W) {1'b0}}};
       else if (mon_take)
         out_block_reg <= {`LROC_BT_MONITOR, status, bcnt_now, mon_addr_reg, cnt_value, 4'd0};
+      else if (lumi_take) out_block_reg <= s_lumi_block;
     end
   end
 

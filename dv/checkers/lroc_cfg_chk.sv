@@ -10,7 +10,7 @@ module lroc_cfg_chk (
     input wire [`LROC_STAMP_W-1:0] cfg_latency,
     input wire [`LROC_STAMP_W-1:0] cfg_latency_eff,
     input wire                     correction,
-    input wire [             17:0] corrected,
+    input wire [             18:0] corrected,
     input wire                     m_mon_wr_valid,
     input wire                     m_mon_rd_valid,
     input wire [`LROC_RADDR_W-1:0] m_mon_addr,

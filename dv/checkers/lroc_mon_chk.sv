@@ -13,6 +13,8 @@ module lroc_mon_chk #(
     input wire                                              m_svc_valid,
     input wire [                         `LROC_BLOCK_W-1:0] m_svc_block,
     input wire                                              m_svc_ready,
+    input wire                                              s_lumi_valid,
+    input wire                                              s_lumi_ready,
     input wire                                              m_stamp_req_valid,
     input wire [`LROC_CCOL_W+`LROC_RROW_W+`LROC_RCOL_W-1:0] m_stamp_req_region,
     input wire                                              m_stamp_req_ready,
@@ -170,6 +172,7 @@ module lroc_mon_chk #(
   always @(posedge clk_per) begin
     if (!rst_per) begin
       assert (!svc_wait_reg || (m_svc_valid && (m_svc_block == svc_block_reg)));
+      assert (!s_lumi_ready || s_lumi_valid);
       assert (!req_wait_reg || (m_stamp_req_valid && (m_stamp_req_region == req_region_reg)));
       assert (!m_stamp_req_valid || (({1'b0, req_ccol} < CCOL_COUNT) && (req_rrow < `LROC_RROWS)));
       assert (!bc_err || (bx_phase == PHASE_BC_ERR));
@@ -186,6 +189,10 @@ module lroc_mon_chk #(
     end
   end
 `else
+  a_lumi_ready :
+  assert property (@(posedge clk_per) disable iff (check_off) !s_lumi_ready || s_lumi_valid)
+  else $error("luminosity block taken without valid");
+
   a_svc_hold :
   assert property (@(posedge clk_per) disable iff (check_off)
       m_svc_valid && !m_svc_ready |=> m_svc_valid && $stable(
@@ -329,6 +336,8 @@ bind lroc_mon lroc_mon_chk #(
     .m_svc_valid       (m_svc_valid),
     .m_svc_block       (m_svc_block),
     .m_svc_ready       (m_svc_ready),
+    .s_lumi_valid      (s_lumi_valid),
+    .s_lumi_ready      (s_lumi_ready),
     .m_stamp_req_valid (m_stamp_req_valid),
     .m_stamp_req_region(m_stamp_req_region),
     .m_stamp_req_ready (m_stamp_req_ready),

@@ -98,6 +98,16 @@ module tb_mon;
   logic                              s_rb_ready;
   logic                              m_svc_valid;
   logic [         `LROC_BLOCK_W-1:0] m_svc_block;
+  logic                              m_svc_ready;
+  logic                              s_rb_valid;
+  logic [         `LROC_RADDR_W-1:0] s_rb_addr;
+  logic [       `LROC_RDATA16_W-1:0] s_rb_data;
+  logic                              lumi_ext;
+  logic [                       2:0] lumi_status;
+  logic [     `LROC_LH_NIBBLE_W-1:0] lumi_nibble;
+  logic                              s_lumi_valid;
+  logic [         `LROC_BLOCK_W-1:0] s_lumi_block;
+  logic                              s_lumi_ready;
 
   lroc_mon #(
       .N_COL(N_COL)
@@ -143,6 +153,9 @@ module tb_mon;
       .s_stamp_rsp_data  (s_stamp_rsp_data),
       .col_loss          (col_loss),
       .col_stall         (col_stall),
+      .lumi_ext          (lumi_ext),
+      .lumi_status       (lumi_status),
+      .lumi_nibble       (lumi_nibble),
       .bcnt              (bcnt),
       .bc_err            (bc_err),
       .desync            (desync),
@@ -150,13 +163,16 @@ module tb_mon;
       .inj_trig          (inj_trig),
       .cw_reload         (cw_reload),
       .inj_pulse         (inj_pulse),
-      .s_rb_valid        (1'b0),
-      .s_rb_addr         ('0),
-      .s_rb_data         ('0),
+      .s_rb_valid        (s_rb_valid),
+      .s_rb_addr         (s_rb_addr),
+      .s_rb_data         (s_rb_data),
       .s_rb_ready        (s_rb_ready),
+      .s_lumi_valid      (s_lumi_valid),
+      .s_lumi_block      (s_lumi_block),
+      .s_lumi_ready      (s_lumi_ready),
       .m_svc_valid       (m_svc_valid),
       .m_svc_block       (m_svc_block),
-      .m_svc_ready       (1'b1)
+      .m_svc_ready       (m_svc_ready)
   );
 
   // ---------------------------------------------------------------------------
@@ -186,6 +202,17 @@ module tb_mon;
   // expected counts and the bench's own reference stamp and bunch state
   int    expect_events[EVENTS];
   int    expect_loss[N_COL];
+  int    expect_lumi_ext;
+
+  // service stream: blocks offered and seen
+  bit    svc_on;
+  int    lumi_sent;
+  int    lumi_seen;
+  int    rb_sent;
+  int    rb_seen;
+  int    n_mon;
+  int    last_kind;
+  int    ready_percent;
   int    reference;
   bit    bcr_seen;
   int    bcr_crossing;
@@ -257,6 +284,8 @@ module tb_mon;
     count(C_TIMEOUT, timeout);
     count(C_MARKERR, marker_err);
     count(C_TRUNC, trunc);
+    lumi_ext = flood || (random_events && draw(25));
+    if (lumi_ext && !rst_per) expect_lumi_ext++;
 
     // levels counted once per crossing
     if (sample) begin
@@ -304,8 +333,17 @@ module tb_mon;
       s_mon_addr = `LROC_REG_CNT_CLEAR;
       foreach (expect_events[k]) expect_events[k] = 0;
       foreach (expect_loss[c]) expect_loss[c] = 0;
+      expect_lumi_ext = 0;
     end
     clear_pending = 1'b0;
+
+    // service sources and the lane's take in phase 7
+    s_lumi_valid = svc_on;
+    s_lumi_block = {`LROC_BT_LUMI_DATA, 56'(lumi_sent)};
+    s_rb_valid   = svc_on && draw(2);
+    s_rb_addr    = 8'h30;
+    s_rb_data    = 16'(rb_sent);
+    m_svc_ready  = m_svc_valid && (!svc_on || (bx_phase == 4'd7 && draw(ready_percent)));
 
     latency_written = latency_pending;
     latency_pending = 1'b0;
@@ -313,8 +351,59 @@ module tb_mon;
     if (inject) inject_pending = 1'b0;
   endfunction
 
+  // handshakes of the cycle, taken between the edges
+  bit              lumi_hs;
+  bit              rb_hs;
+  bit              svc_hs;
+  bit [`LROC_BLOCK_W-1:0] svc_seen;
+  bit              register_next;
+
+  always @(negedge clk_per) begin
+    lumi_hs  = s_lumi_valid & s_lumi_ready;
+    rb_hs    = s_rb_valid & s_rb_ready;
+    svc_hs   = m_svc_valid & m_svc_ready;
+    svc_seen = m_svc_block;
+  end
+
+  // Register blocks go first, monitoring and luminosity blocks alternate when
+  // both wait, and every source keeps its order.
+  function automatic void service_edge();
+    int kind;
+    if (!svc_on) return;
+    if (svc_hs) begin
+      kind = svc_seen[63:56];
+      if (register_next)
+        check(kind == `LROC_BT_REGISTER, $sformatf(
+              "block type 0x%02h left while a register block waited", kind));
+      case (kind)
+        `LROC_BT_REGISTER: begin
+          check(svc_seen[47:32] == 16'(rb_seen), $sformatf(
+                "register block %0d, expected %0d", svc_seen[47:32], rb_seen));
+          rb_seen++;
+        end
+        `LROC_BT_LUMI_DATA: begin
+          check(svc_seen[55:0] == 56'(lumi_seen), $sformatf(
+                "luminosity block %0d, expected %0d", svc_seen[55:0], lumi_seen));
+          check(last_kind != `LROC_BT_LUMI_DATA, "two luminosity blocks while monitoring waited");
+          lumi_seen++;
+          last_kind = kind;
+        end
+        `LROC_BT_MONITOR: begin
+          check(last_kind != `LROC_BT_MONITOR, "two monitoring blocks while luminosity waited");
+          n_mon++;
+          last_kind = kind;
+        end
+        default: fail($sformatf("unknown block type 0x%02h", kind));
+      endcase
+      register_next = rb_sent > rb_seen;
+    end
+    if (lumi_hs) lumi_sent++;
+    if (rb_hs) rb_sent++;
+  endfunction
+
   task automatic step();
     @(posedge clk_per);
+    service_edge();
     if (bx_phase == `LROC_PHASE_LAST) reference = rst_per ? 0 : (reference + 1) % STAMPS;
     if (rst_per) reference = 0;
     #1;
@@ -365,11 +454,18 @@ module tb_mon;
     end
     read_reg(`LROC_REG_CNT_LOSS0 + N_COL, value);
     check(value == 0, $sformatf("%s: CNT_LOSS[%0d] reads %0d, expected 0", when, N_COL, value));
+    begin
+      int want;
+      want = (expect_lumi_ext > CNT_MAX) ? CNT_MAX : expect_lumi_ext;
+      read_reg(`LROC_REG_CNT_LUMI_EXT, value);
+      check(value == want, $sformatf("%s: CNT_LUMI_EXT reads %0d, expected %0d", when, value, want));
+    end
   endtask
 
   function automatic bit all_saturated();
     foreach (expect_events[k]) if (expect_events[k] < CNT_MAX + 2) return 1'b0;
     foreach (expect_loss[c]) if (expect_loss[c] < CNT_MAX + 2 * loss_flood[c]) return 1'b0;
+    if (expect_lumi_ext < CNT_MAX + 2) return 1'b0;
     return 1'b1;
   endfunction
 
@@ -383,6 +479,7 @@ module tb_mon;
     rsp_due     = 1'b0;
     foreach (expect_events[k]) expect_events[k] = 0;
     foreach (expect_loss[c]) expect_loss[c] = 0;
+    expect_lumi_ext = 0;
     crossings(6);
   endtask
 
@@ -401,6 +498,15 @@ module tb_mon;
     check_counters("random traffic");
     read_reg(`LROC_REG_STATUS, value);
     check(value[ST_DESYNC], "desync status low after stamp mismatches");
+    for (int k = 0; k < 8; k++) begin
+      lumi_status = 3'(k);
+      lumi_nibble = 16'($urandom);
+      read_reg(`LROC_REG_LUMI_STATUS, value);
+      check(value == k, $sformatf("LUMI_STATUS reads 0x%04h, expected %0d", value, k));
+      read_reg(`LROC_REG_LUMI_NIBBLE, value);
+      check(value == lumi_nibble, $sformatf("LUMI_NIBBLE reads 0x%04h, expected 0x%04h", value,
+                                            lumi_nibble));
+    end
 
     flood       = 1'b1;
     mismatch_on = 1'b1;
@@ -439,6 +545,15 @@ module tb_mon;
     quiet();
     read_reg(`LROC_REG_STATUS, value);
     check(value[ST_DESYNC], "desync status low after stamp mismatches");
+    for (int k = 0; k < 8; k++) begin
+      lumi_status = 3'(k);
+      lumi_nibble = 16'($urandom);
+      read_reg(`LROC_REG_LUMI_STATUS, value);
+      check(value == k, $sformatf("LUMI_STATUS reads 0x%04h, expected %0d", value, k));
+      read_reg(`LROC_REG_LUMI_NIBBLE, value);
+      check(value == lumi_nibble, $sformatf("LUMI_NIBBLE reads 0x%04h, expected 0x%04h", value,
+                                            lumi_nibble));
+    end
 
     bcr_pending = 1'b1;
     crossings(LATENCY + 4);
@@ -493,6 +608,25 @@ module tb_mon;
     end else begin
       check(trig_crossing.size() == 0, "automatic trigger without INJ_CTRL[0]");
     end
+  endtask
+
+  // Luminosity blocks always wait, monitoring falls due every crossing and
+  // register blocks come at random.
+  task automatic test_service();
+    reset_dut();
+    cfg_mon_interval = 16'd1;
+    ready_percent = 60;
+    last_kind = 0;
+    svc_on = 1'b1;
+    crossings(4000);
+    check(n_mon > 500 && lumi_seen > 500 && rb_seen > 100, $sformatf(
+          "too few blocks: %0d monitoring, %0d luminosity, %0d register", n_mon, lumi_seen,
+          rb_seen));
+    check(lumi_sent - lumi_seen <= 1 && rb_sent - rb_seen <= 5, $sformatf(
+          "blocks missing: luminosity %0d of %0d, register %0d of %0d", lumi_seen, lumi_sent,
+          rb_seen, rb_sent));
+    $display("service: %0d monitoring, %0d luminosity, %0d register blocks", n_mon, lumi_seen,
+             rb_seen);
   endtask
 
   task automatic test_inject();
@@ -568,11 +702,22 @@ module tb_mon;
     bcr_seen         = 1'b0;
     bcr_crossing     = 0;
     rsp_due          = 1'b0;
+    lumi_ext         = 1'b0;
+    lumi_status      = '0;
+    lumi_nibble      = '0;
+    s_lumi_valid     = 1'b0;
+    s_lumi_block     = '0;
+    s_rb_valid       = 1'b0;
+    s_rb_addr        = '0;
+    s_rb_data        = '0;
+    m_svc_ready      = 1'b0;
+    svc_on           = 1'b0;
 
     case (test_name)
       "counters": test_counters();
       "stamps":   test_stamps();
       "inject":   test_inject();
+      "service":  test_service();
       default:    fail({"unknown test ", test_name});
     endcase
 
