@@ -101,12 +101,15 @@ Reset            Effect
                  decoder is unlocked and decodes nothing. The trigger table is emptied and events in flight
                  are lost without a trailer. ``lane_o`` is all zero and ``busy_o`` is low. The end-of-column
                  FIFOs are emptied. The regions drop every stored entry and store no hit until the stamp
-                 reload. Pixel configuration is kept.
+                 reload. Pixel configuration is kept. Luminosity counting is disabled, both histogram
+                 banks are cleared and no luminosity block is sent (section 10.5).
 ``rst_bx_n``     Regions, pixel configuration, column bases and end-of-column FIFOs return to their
                  defaults. The discriminator inputs are ignored. Events already in the trigger table are
                  still emitted, in order, with the matrix-reset flag in their trailer and without the hits
                  that the reset erased. The event being built is closed at once. Every other event whose
-                 drain had started is drained again after the reset and gets no hits from it.
+                 drain had started is drained again after the reset and gets no hits from it. A
+                 luminosity nibble that holds a crossing whose hits the reset kept from being formed is
+                 flagged (section 10.3).
 ================ ============================================================================================
 
 After either reset the periphery reloads the region stamps. The reload reaches the regions in crossing
@@ -258,10 +261,17 @@ The bunch counter has 12 bits and counts crossings from 0 to ``ORBIT - 1``, then
 periphery reset the bunch count of crossing ``E`` is 0. A BCR
 sets the count of its frame's first crossing ``F`` to 0. If the count that the chip had for crossing
 ``F`` was not 0, the BCR is a bunch error. It is counted and sets the bunch-error flag in the next
-header. The first BCR after a periphery reset or after a write to ``ORBIT`` is not checked, and the bunch
-count between a write to ``ORBIT`` and the next BCR is not defined. Status bit 4 is set
-while BCRs are checked, that is from the first BCR after such a reset or write. Every BCR
+header. The first BCR after a periphery reset or after a write to ``ORBIT`` is not checked. Status bit 4
+is set while BCRs are checked, that is from the first BCR after such a reset or write. Every BCR
 also reloads the region stamps, which changes nothing while they are in step.
+
+A write to ``ORBIT`` that takes effect in crossing ``W`` applies from the count of crossing ``W - 4``
+on. A count of the new ``ORBIT - 1`` or more is followed by 0, so a count of crossing ``W - 5`` at or
+above the new ``ORBIT - 1`` is followed by 0 in crossing ``W - 4``, and a lower one counts on. The
+bunch count ``bcnt(h)`` of crossing ``h`` is the count defined in this section. Headers, trailers and
+the luminosity bins (section 10) carry it. The count that ``BCNT`` reads and that monitoring blocks
+carry is kept for the current crossing and can differ from ``bcnt`` between a write to ``ORBIT`` and
+the next BCR.
 
 The event counter has 32 bits. Each released trigger takes the current count and advances it by one,
 including a trigger that is lost. An ECR taking effect in crossing ``F+5`` sets the count to 0 for the triggers released from that
@@ -602,6 +612,10 @@ Idle          0x1E    Zero in bits 55:0
 Register      0x33    Address in 55:48, data in 47:32, zero in 31:0
 Monitoring    0x4B    Status in 55:40, bunch count in 39:28, counter address in 27:20,
                       counter value in 19:4, zero in 3:0
+Lumi header   0x55    Nibble number in 55:40, orbits integrated in 39:20, number of bins
+                      in 19:8, flags in 7:0 (section 10.6)
+Lumi data     0x66    Word index in 50:40, bin ``2w`` in 37:19, bin ``2w + 1`` in 18:0,
+                      zero elsewhere (section 10.6)
 ============= ======= =================================================================
 
 7.2 Scrambler and gearbox
@@ -636,19 +650,28 @@ block of the new count.
 7.4 Service blocks
 ------------------
 
-Register and monitoring blocks are sent on lane 0 only. Lane 0 sends a service block only if none of
-its seven previous blocks was a service block, so they take at most one eighth of the lane. A waiting
-service block goes before waiting data blocks when the share allows it. Register blocks wait in a
-queue of four, and a register read that finds the queue full is not answered. A controller that leaves
-at least 17 crossings between register reads never fills it, and the register block of each of its
-reads leaves lane 0 within 40 crossings of the crossing in which the read takes effect. Monitoring
-blocks are sent every ``MON_INTERVAL`` crossings, when no register block waits, and step through the
-counters 0x20 to 0x2B and then ``CNT_LOSS[0]`` to ``CNT_LOSS[N_COL-1]``, starting at 0x20 after a
-periphery reset. A monitoring block that cannot leave when it falls due waits. Lane 0 holds one
-service block for its next slot, and at most one further monitoring block waits behind it, so blocks
-that fall due meanwhile are merged into that one. A monitoring block's status, bunch count and
-counter value are taken in one crossing, at most 40 crossings before the block leaves, so the bunch
-count dates the counter value.
+Register, monitoring and luminosity blocks are service blocks and are sent on lane 0 only. Lane 0
+sends a service block only if none of its seven previous blocks was a service block, so they take at
+most one eighth of the lane. A waiting service block goes before waiting data blocks when the share
+allows it.
+
+Lane 0 holds one service block for its next slot. The held block is chosen from the waiting blocks
+in the cycle in which the block held before it is sent, or at once when none is held. A register
+block is chosen first. Otherwise a monitoring or a luminosity block is chosen, and when both wait
+they take turns: the kind that was chosen less recently goes, and a monitoring block goes first after
+a periphery reset. A luminosity block waits in the luminosity unit until it is chosen, and it is
+handed over in the cycle in which it is chosen (section 10.4).
+
+Register blocks wait in a queue of four, and a register read that finds the queue full is not
+answered. A controller that leaves at least 17 crossings between register reads never fills it, and
+the register block of each of its reads leaves lane 0 within 40 crossings of the crossing in which the
+read takes effect, with luminosity counting on or off and at every nibble length. Monitoring blocks
+are sent every ``MON_INTERVAL`` crossings and step through the counters 0x20 to 0x2B and then
+``CNT_LOSS[0]`` to ``CNT_LOSS[N_COL-1]``, starting at 0x20 after a periphery reset. ``CNT_LUMI_EXT``
+is not in this rotation. A monitoring block that cannot leave when it falls due waits. At most one
+monitoring block waits besides the held block, so blocks that fall due meanwhile are merged into that
+one. A monitoring block's status, bunch count and counter value are taken in one crossing, at most 40
+crossings before the block leaves, so the bunch count dates the counter value.
 
 8 Matrix services
 =================
@@ -715,12 +738,12 @@ progress.
 
 Registers have 8-bit addresses and 16 bits of data. Writes take effect in the crossing given in
 section 4.3. Writes to read-only or unused addresses are ignored, and reads of unused addresses return
-zero. Every bit of the configuration registers 0x01 to 0x12 is stored three times. The majority of the
-three drives the logic and is written back into all three copies every ``clk_per`` cycle, and every
-cycle in which a register needed a correction is counted. An upset of one copy is therefore corrected
-in the next cycle and changes nothing else. When two copies of a bit are upset in one cycle, their
-value wins the vote, and the register holds it from the next cycle on, written back into all three
-copies. That cycle is counted as one correction.
+zero. Every bit of the configuration registers 0x01 to 0x12 and 0x14 is stored three times. The
+majority of the three drives the logic and is written back into all three copies every ``clk_per``
+cycle, and every cycle in which a register needed a correction is counted. An upset of one copy is
+therefore corrected in the next cycle and changes nothing else. When two copies of a bit are upset in
+one cycle, their value wins the vote, and the register holds it from the next cycle on, written back
+into all three copies. That cycle is counted as one correction.
 
 9.2 Register map
 ----------------
@@ -753,6 +776,8 @@ Address Name             Access Reset    Fields
                                          3 write matrix, 4 read pixel, 5 read region stamp,
                                          other values start no access
 0x13    PIX_RDATA        RO     0        Result of the last read access
+0x14    LUMI_CTRL        RW     0        0 luminosity counting enabled, 7:4 nibble length ``k``
+                                         (``2^k`` orbits), values below 4 act as 4
 0x20    CNT_FRAMES       RO     0        Dropped frames
 0x21    CNT_LOST         RO     0        Lost triggers
 0x22    CNT_TAGERR       RO     0        Tag errors
@@ -765,11 +790,16 @@ Address Name             Access Reset    Fields
 0x29    CNT_STALL        RO     0        Crossings in which a column drain stalled on a full FIFO
 0x2A    CNT_MARKERR      RO     0        End markers with a wrong tag
 0x2B    CNT_TRUNC        RO     0        Truncated events
+0x2C    CNT_LUMI_EXT     RO     0        Extended luminosity nibbles
 0x30    STATUS           RO     --       0 locked, 1 busy, 2 desync, 3 stamps valid, 4 BCRs checked
 0x31    EVCNT_LO         RO     0        Next event count, bits 15:0
 0x32    EVCNT_HI         RO     0        Next event count, bits 31:16
 0x33    BCNT             RO     --       Bunch count of the crossing of the read
 0x34    NEXT_TAG         RO     0        5:0 next tag
+0x35    LUMI_STATUS      RO     --       0 nibble being counted, 1 readout in progress, 2 bank sweep
+                                         in progress (section 10.5)
+0x36    LUMI_NIBBLE      RO     0        Number of the nibble being counted, 0 while none is
+                                         counted
 0x3F    CNT_CLEAR        WO     --       Writing bit 0 set clears every counter
 0x40+c  CNT_LOSS[c]      RO     0        Region losses in core column ``c``
 ======= ================ ====== ======== ===========================================================
@@ -784,7 +814,185 @@ stamp read returns the stamp in bits 8:0, and a pixel read returns the configura
 Every counter is 16 bits wide, saturates at 0xFFFF, and is cleared by a periphery reset and by a
 write to ``CNT_CLEAR``.
 
-10 Outcomes of meeting operations
+10 Luminosity counts
+====================
+
+10.1 Counts and bins
+--------------------
+
+The chip counts region hits by bunch crossing for the luminosity measurement. The region hits of each
+crossing are added to one bin of a histogram that has one bin per bunch count. The histogram is
+integrated over a lumi nibble of ``2^k`` orbits and sent on lane 0 as luminosity blocks while the next
+nibble is counted. Counting is enabled by ``LUMI_CTRL`` bit 0 and is off after a periphery reset.
+
+Every region hit that a region forms (section 8.1) is counted once, whether the region stores it or
+loses it to overflow, and also when it is lost in the crossing of a stamp reload (section 8.3).
+Injected hits are counted like any other. A hit that no region forms is not counted. These are the
+hits of masked pixels and masked core columns, the hits of regions whose stamps are not valid
+(section 3.2), and the hits that a matrix reset keeps the regions from forming, which are those of a
+run of crossings that ends with crossing ``E - 1``. They are exactly the hits that are neither stored
+nor counted as a region loss.
+
+A region hit of crossing ``h`` (its discriminator rises in crossing ``h``) is counted in bin
+``bcnt(h)``, the bunch count of crossing ``h`` (section 5.3). This is the bunch count in the header of
+a trigger for crossing ``h``. A hit read out at window offset ``k`` of the trigger for crossing ``t``
+is a hit of crossing ``t - L + k`` (section 5.1), so a hit of crossing ``h`` read out at offset 0
+carries ``bcnt(h + L)`` in its header and is counted in bin ``bcnt(h)``, ``L`` crossings earlier.
+
+Every crossing is integrated, also one without hits, so the count of a crossing (0 to ``384 N_COL``)
+is added to the bin of its bunch count. A bin is 19 bits wide and saturates at ``2^19 - 1``
+(524,287).
+
+The counts of crossing ``h`` reach the luminosity unit in crossing ``h + 8``, together with the marks
+of section 10.3. A write to ``LUMI_CTRL`` that takes effect in crossing ``W`` therefore applies from the
+counts of crossing ``W - 8`` on, for the enable bit and for ``k`` alike.
+
+10.2 Nibbles
+------------
+
+An orbit start is a crossing ``h`` with ``bcnt(h) = 0``. A nibble begins at an orbit start and holds
+every crossing up to the orbit start at which the next nibble begins, or up to the end of counting.
+The orbits integrated of a nibble are the orbit starts that it holds, its first crossing included.
+
+At every orbit start after its first crossing the chip compares the orbits integrated so far with
+``2^k``, where ``k`` is ``LUMI_CTRL`` bits 7:4 as it applies to the counts of that orbit start
+(section 10.1), and 4 when the field is below 4. A nibble that holds ``2^k`` orbits or more ends at this
+orbit start when the readout of the previous nibble is complete, and the orbit start begins the next
+nibble. Otherwise the nibble goes on (section 10.4). A change of ``k`` during a nibble therefore
+applies to the nibble being counted, and a nibble that already holds more orbits than the new
+``2^k`` ends at the next orbit start at which the readout is complete.
+
+The number of bins of a nibble is the highest bunch count of the crossings it holds, plus one. It
+covers every bin that the nibble counted, also when ``ORBIT`` was raised during the nibble. ``ORBIT``
+is 16 or more (section 9.2), so a nibble has at most 4,095 bins. The nibble number is 0 for the first
+nibble after counting is enabled and one more for each further nibble, modulo ``2^16``. The orbits
+integrated saturate at ``2^20 - 1``.
+
+10.3 Flags
+----------
+
+Each nibble has four flags, which its header carries (section 10.6). They are listed below.
+
+===== ============== ===============================================================================
+Bit   Flag           Set when
+===== ============== ===============================================================================
+0     Extended       The nibble went on past ``2^k`` orbits because a readout was not complete
+                     (section 10.4)
+1     Orbit length   The nibble holds a crossing with an orbit mark
+2     Matrix reset   The nibble holds a crossing whose hits a matrix reset kept the regions from
+                     forming (section 10.1)
+3     Saturated bin  A bin of the nibble holds ``2^19 - 1``
+===== ============== ===============================================================================
+
+Orbit marks are set on the following crossings:
+
+* A BCR whose frame's first crossing is ``F`` marks crossing ``F - 1`` when the count that the chip had
+  for crossing ``F`` was not 0, whether or not the BCR is checked (section 5.3). Crossing ``F - 1`` is
+  the last crossing of the orbit that the BCR shortened or lengthened. A BCR that finds the count at 0
+  sets no mark.
+* A write to ``ORBIT`` that takes effect in crossing ``W`` marks crossing ``W - 5``, the last crossing
+  counted with the old length (section 5.3), also when it writes the value that ``ORBIT`` holds.
+
+A nibble that holds an orbit of a length other than that of its first orbit therefore has the
+orbit-length flag. A mark on a crossing that no nibble holds (counting disabled, or before the first
+nibble) sets no flag.
+
+10.4 Banks, readout and extension
+---------------------------------
+
+The chip holds two histogram banks of 2,048 words. Word ``w`` of a bank holds the bins of bunch counts
+``2w`` and ``2w + 1``. One bank accumulates the nibble being counted while the other is read out. When
+a nibble ends, the banks swap. The bank of the ended nibble is read out, and the other bank, which its
+own readout has left all zero, accumulates the next nibble from its first crossing on.
+
+The readout of a nibble with ``B`` bins sends the header block and then one data block for each word
+``w`` from 0 to ``(B - 1) / 2``, rounded down, in ascending order. Each word is cleared as it is read.
+When ``B`` is odd the second bin of the last word is 0. The blocks are service blocks of lane 0
+(section 7.4). A luminosity block is handed over in the cycle in which lane 0 chooses it as its held
+service block, and the readout is complete when its last data block has been handed over. The header
+of the next nibble follows the last data block, so the blocks of two nibbles never interleave.
+
+A nibble that holds ``2^k`` orbits at an orbit start while the readout of the previous nibble is not
+complete is extended by whole orbits. The orbit start is counted as one more orbit of the nibble, the
+nibble's extended flag is set, and ``CNT_LUMI_EXT`` counts the nibble once, at its first extension.
+The check is repeated at every following orbit start until the readout is complete. No count is lost,
+and none is added to another nibble.
+
+Whether a readout is complete at an orbit start follows from lane 0 as a receiver sees it. Let ``X``
+be the crossing in which the last data block of the readout leaves lane 0 (section 7.2). At the orbit
+start of crossing ``h`` the readout is complete when ``X <= h + 24`` and not complete when
+``X >= h + 27``. For ``X = h + 25`` and ``X = h + 26`` the chip may decide either way. The window
+holds the phase in which the block is handed over and the 16 or 17 crossings in which lane 0 sends
+the eight blocks from one service block to the next.
+
+A readout of ``B`` bins is ``1 + (B + 1) / 2`` blocks, rounded down. With lane 0's share to itself a
+luminosity block leaves every eight blocks of 66 bits, 16.5 crossings, so the readout of a full
+3,564-bunch orbit takes about 29,400 crossings, 8.3 orbits. Monitoring and register blocks lengthen
+it. A nibble shorter than its readout is extended.
+
+10.5 Enable, disable and resets
+-------------------------------
+
+Counting is enabled by a write that sets ``LUMI_CTRL`` bit 0 while it is clear. A write that keeps it
+set changes only ``k``. When counting is enabled by a write that takes effect in crossing ``W``, the
+bank that is not being read out is cleared by a sweep of 2,048 ``clk_per`` cycles. The first nibble
+begins at the first orbit start ``h`` with ``h >= W + 197``. It is nibble 0. A readout in progress
+continues and clears its own bank, and the first nibble then ends only at an orbit start at which that
+readout is complete (section 10.4).
+
+When counting is disabled by a write that takes effect in crossing ``W``, the counts of crossings
+``W - 8`` and later are not added, and the nibble being counted is discarded. No block of it is sent,
+and its bank is cleared by the sweep of the next enable. A nibble ended by an orbit start of crossing
+``W - 9`` or earlier is read out in full. A readout in progress completes. With counting disabled and
+no readout in progress, lane 0 carries no luminosity block, so every lane stream is that of release
+1.1.
+
+A periphery reset ends counting and any readout at once, without a further block. ``LUMI_CTRL``,
+``CNT_LUMI_EXT`` and ``LUMI_NIBBLE`` return to 0. Both banks are cleared by a sweep of 2,048 ``clk_per``
+cycles that starts in crossing ``E``. A receiver sees the luminosity blocks sent before the reset,
+possibly a header followed by fewer data blocks than it announces, and then the zero words of the
+reset. Counting can be enabled during the sweep, and the rule for the first nibble holds unchanged.
+
+A matrix reset changes no luminosity state. The crossings whose hits it keeps the regions from forming
+add 0 to their bins and set the matrix-reset flag of the nibble that holds them. A readout in progress
+is not affected.
+
+``LUMI_STATUS`` gives the state of the unit. Bit 0 is set while a nibble is counted. Bit 1 is set from
+the end of a nibble until its readout is complete. Bit 2 is set while a bank is swept. After a
+periphery reset it reads 1 in crossings ``E`` to ``E + 204`` and 0 from ``E + 205`` on. After an enable
+in crossing ``W`` it reads 1 in crossings ``W + 1`` to ``W + 204``, either value in ``W + 205``, and 0
+from ``W + 206`` on. ``LUMI_NIBBLE`` holds the number of the nibble being counted, and 0 while none is
+counted.
+
+10.6 Luminosity blocks
+----------------------
+
+A nibble is sent as one header block followed by its data blocks (section 10.4). Both are control
+blocks (section 7.1). The header block's payload is given in the following table. Bits not listed are
+zero.
+
+======= ================== =========================================================================
+Bits    Field              Value
+======= ================== =========================================================================
+63:56   Type               0x55
+55:40   Nibble number      Section 10.2
+39:20   Orbits integrated  Orbit starts of the nibble, saturating at ``2^20 - 1``
+19:8    Number of bins     Highest bunch count of the nibble plus one
+7:0     Flags              Bits 3:0 as in section 10.3, bits 7:4 zero
+======= ================== =========================================================================
+
+The data block of word ``w`` has the payload below. Bits not listed are zero.
+
+======= ================== =========================================================================
+Bits    Field              Value
+======= ================== =========================================================================
+63:56   Type               0x66
+50:40   Word index         ``w``
+37:19   Bin ``2w``         Count of bunch count ``2w``, saturating at ``2^19 - 1``
+18:0    Bin ``2w + 1``     Count of bunch count ``2w + 1``, saturating at ``2^19 - 1``
+======= ================== =========================================================================
+
+11 Outcomes of meeting operations
 =================================
 
 The outcome of every pair of operations that can meet on one slot, entry, queue or crossing is given
@@ -817,5 +1025,40 @@ Register write to a setting in use                       Takes effect for events
                                                          slot from the next crossing (section 5.7)
 Register access and stamp check on the column path       The register access goes first
 Seventh hit in a full region                             Lost and counted as a region loss
-Hit while the stamps are invalid or the column masked    Not stored and not counted
+Hit while the stamps are invalid or the column masked    Not stored and not counted, as a loss or in the
+                                                         luminosity counts (section 10.1)
+Luminosity counting enabled during a readout             The readout completes and clears its bank. Only the
+                                                         other bank is swept, and nibble 0 ends only at an orbit
+                                                         start at which the readout is complete
+Luminosity counting disabled during a readout            The readout completes as its header announces. The
+                                                         nibble being counted is discarded
+Counting disabled and enabled again during one readout   As in both rows above. The readout completes with every
+                                                         bin of its nibble, and nibble 0 is counted in the other
+                                                         bank
+``ORBIT`` raised in mid-nibble                           Counts above the old length go to their own bins. The
+                                                         nibble's bins reach its highest count, and every one is
+                                                         read out and cleared. Orbit-length flag set
+``ORBIT`` lowered in mid-nibble                          A count of crossing ``W - 5`` at or above the new
+                                                         ``ORBIT - 1`` is followed by an orbit start in
+                                                         ``W - 4``. The nibble that holds ``W - 5`` has the
+                                                         orbit-length flag and sends every bin it counted
+BCR with ``F`` in the 8 crossings before the orbit       ``F`` becomes the orbit start and the later crossing is
+start that would end a nibble                            none. The nibble ends at ``F``, or is extended from
+                                                         there, and has the orbit-length flag (mark on
+                                                         ``F - 1``). Every count stays in the bin of its own
+                                                         bunch count
+BCR with ``F`` on the orbit start that would end a       No mark and no flag. The nibble ends as it would have
+nibble
+Periphery reset in mid-nibble or in mid-readout          Counting and readout end without a further block. Both
+                                                         banks are swept (section 10.5)
+Matrix reset in mid-nibble or in mid-readout             The crossings whose hits it keeps from being formed
+                                                         count 0 and flag the nibble that holds them. A
+                                                         readout goes on
+A bin at ``2^19 - 1`` receives a further count           The bin stays at ``2^19 - 1``. Saturated-bin flag set
+Nibble holds ``2^k`` orbits before the previous          The nibble is extended by one orbit, flagged, and
+readout is complete                                      counted once in ``CNT_LUMI_EXT`` (section 10.4)
+Write to ``k`` in mid-nibble                             Applies to the nibble being counted from the orbit
+                                                         starts of crossing ``W - 8`` on (section 10.2)
+Service slot wanted by register, monitoring and          The register block is held first. Monitoring and
+luminosity blocks at once                                luminosity blocks then take turns (section 7.4)
 ======================================================== ========================================================

@@ -25,6 +25,7 @@
 #define LROC_REG_PIX_DATA       0x11u
 #define LROC_REG_PIX_CMD        0x12u
 #define LROC_REG_PIX_RDATA      0x13u
+#define LROC_REG_LUMI_CTRL      0x14u
 
 /* ---- Counters and status ------------------------------------------------ */
 #define LROC_REG_CNT_FRAMES     0x20u
@@ -39,11 +40,14 @@
 #define LROC_REG_CNT_STALL      0x29u
 #define LROC_REG_CNT_MARKERR    0x2Au
 #define LROC_REG_CNT_TRUNC      0x2Bu
+#define LROC_REG_CNT_LUMI_EXT   0x2Cu
 #define LROC_REG_STATUS         0x30u
 #define LROC_REG_EVCNT_LO       0x31u
 #define LROC_REG_EVCNT_HI       0x32u
 #define LROC_REG_BCNT           0x33u
 #define LROC_REG_NEXT_TAG       0x34u
+#define LROC_REG_LUMI_STATUS    0x35u
+#define LROC_REG_LUMI_NIBBLE    0x36u
 #define LROC_REG_CNT_CLEAR      0x3Fu
 #define LROC_REG_CNT_LOSS(col)  (0x40u + (unsigned)(col))
 
@@ -75,5 +79,33 @@
 #define LROC_STATUS_BC_CHECKED  0x0010u
 
 #define LROC_CNT_CLEAR_ALL      0x0001u
+
+/* nibble of 2^k orbits, k from 4 to 15 */
+#define LROC_LUMI_CTRL(enable, k) \
+  ((((unsigned)(k) & 0xFu) << 4) | ((unsigned)(enable) & 1u))
+#define LROC_LUMI_K_MIN         4u
+
+#define LROC_LUMI_STATUS_COUNTING 0x0001u
+#define LROC_LUMI_STATUS_READOUT  0x0002u
+#define LROC_LUMI_STATUS_SWEEP    0x0004u
+
+/* ---- Luminosity blocks (control blocks, type in payload bits 63:56) ----- */
+#define LROC_BLOCK_TYPE(payload)  ((unsigned)(((payload) >> 56) & 0xFFu))
+#define LROC_BT_LUMI_HEADER       0x55u
+#define LROC_BT_LUMI_DATA         0x66u
+
+#define LROC_LH_NIBBLE(payload)   ((unsigned)(((payload) >> 40) & 0xFFFFu))
+#define LROC_LH_ORBITS(payload)   ((unsigned long)(((payload) >> 20) & 0xFFFFFu))
+#define LROC_LH_BINS(payload)     ((unsigned)(((payload) >> 8) & 0xFFFu))
+#define LROC_LH_FLAGS(payload)    ((unsigned)((payload) & 0xFFu))
+#define LROC_LFLAG_EXTENDED       0x01u
+#define LROC_LFLAG_ORBIT          0x02u
+#define LROC_LFLAG_MRESET         0x04u
+#define LROC_LFLAG_SATURATED      0x08u
+
+#define LROC_LD_WORD(payload)     ((unsigned)(((payload) >> 40) & 0x7FFu))
+#define LROC_LD_BIN_EVEN(payload) ((unsigned long)(((payload) >> 19) & 0x7FFFFu))
+#define LROC_LD_BIN_ODD(payload)  ((unsigned long)((payload) & 0x7FFFFu))
+#define LROC_LUMI_BIN_MAX         0x7FFFFul
 
 #endif /* LROC_REGS_H */
