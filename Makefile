@@ -37,7 +37,7 @@ include dv/coverage/coverage.mk
 
 export NPROC
 
-.PHONY: ci lint lint-format format elab test model formal tools clean
+.PHONY: ci lint lint-format lint-unit-lumi format elab test model formal tools clean
 
 # -----------------------------------------------------------------------------
 # Continuous integration
@@ -65,7 +65,7 @@ ci:
 # -----------------------------------------------------------------------------
 # Lint
 # -----------------------------------------------------------------------------
-lint: lint-format $(BUILDS:%=lint-verilator-%) $(BUILDS:%=lint-slang-%)
+lint: lint-format $(BUILDS:%=lint-verilator-%) $(BUILDS:%=lint-slang-%) lint-unit-lumi
 
 # The shared header is left out because the formatter would undo the column
 # alignment of its define values. The formatter passes a file that it cannot
@@ -93,6 +93,24 @@ $(BUILDS:%=lint-verilator-%): lint-verilator-%:
 $(BUILDS:%=lint-slang-%): lint-slang-%:
 	@mkdir -p $(BUILD)/lint
 	$(SLANG_LINT) --top $(TOP) -f $(LIST_$*) 2>&1 | tee $(BUILD)/lint/slang_$*.log
+
+# The luminosity unit is also linted alone, at the product size and at a
+# reduced bank size that maps its RAMs to flops, with the macro model in place
+# of the RAM macro.
+LUMI_FILES     := rtl/lib/lroc_ram.v rtl/lib/lroc_fifo.v rtl/lib/lroc_ram_sp.v \
+                  rtl/lroc_lumi_read.v rtl/lroc_lumi.v dv/models/fakeram7_2048x39.v
+LUMI_SIZES     := default AW=3
+
+lint-unit-lumi:
+	@mkdir -p $(BUILD)/lint
+	@set -o pipefail; for size in $(LUMI_SIZES); do \
+	  params=$${size/default/}; \
+	  verilator --lint-only -Wall +1364-2005ext+v -Irtl --top-module lroc_lumi \
+	    $${params:+-G$$params} $(LUMI_FILES) $(WAIVERS) 2>&1 | \
+	    tee $(BUILD)/lint/verilator_lumi_$$size.log || exit 1; \
+	  $(SLANG_LINT) -Irtl --top lroc_lumi $${params:+-G $$params} $(LUMI_FILES) 2>&1 | \
+	    tee $(BUILD)/lint/slang_lumi_$$size.log || exit 1; \
+	done; echo "lint-unit-lumi: clean at $(LUMI_SIZES)"
 
 format:
 	@for file in $(FORMAT_FILES); do \
