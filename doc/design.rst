@@ -22,6 +22,8 @@ lroc_evb        1           clk_per   header, column merge, row delta, hit cap, 
 lroc_evb_tree   1           clk_per   row accumulators and tree-record encoder of the tree format
 lroc_stripe     1           clk_per   round-robin distribution of data blocks to the lanes
 lroc_lane       4           clk_per   block FIFO, service share, idle, scrambler, gearbox
+lroc_lumi       1           clk_per   luminosity banks, nibbles, swap and extension, luminosity
+                                      blocks
 lroc_ccol       N_COL       clk_bx    column base, 384 regions, drain tree, markers, loss sum
 lroc_region     384/column  clk_bx    synchronizers, leading edges, ToT, pixel configuration
 lroc_rbuf       1/region    clk_bx    stamp counter, six entries, expiry, tagging, drops
@@ -279,6 +281,109 @@ behind it by their lengths, so no stage searches the map. An item taken in cycle
 the packer in cycle ``t + 5`` when nothing waits ahead of it. The records of a row leave from four
 cycles after the held item ended the row. A periphery reset clears the held item, the accumulators,
 the skid register and the stage valid flags, and nothing is sent.
+
+3.8 Luminosity unit
+-------------------
+
+``lroc_lumi`` counts the region hits of every crossing into two histogram banks and sends each
+nibble as luminosity blocks (interface section 10). Each bank is one ``lroc_ram_sp`` of 2,048 words of
+39 bits, the bins of bunch counts ``2w`` and ``2w + 1`` in bits 37:19 and 18:0 of word ``w``. One bank
+accumulates, and the other is read out by ``lroc_lumi_read``. ``acc_bank_reg`` names the accumulating
+bank, and the readout always works on the other one. The ports besides ``clk_per`` and ``rst_per``
+are listed below.
+
+================== ===== =========================================================================
+Port               Dir   Function
+================== ===== =========================================================================
+``cfg_enable``     in    ``LUMI_CTRL`` bit 0, straight from the voted register
+``cfg_k``          in    ``LUMI_CTRL`` bits 7:4, straight from the voted register
+``s_cnt_valid``    in    One cycle per crossing outside periphery reset, at a fixed phase
+``s_cnt_hits``     in    Region hits of the hit crossing, 0 to 12,288
+``s_cnt_bcnt``     in    Bunch count of the hit crossing
+``s_cnt_orbit``    in    Orbit mark of the hit crossing (interface section 10.3)
+``s_cnt_mreset``   in    Matrix-reset mark of the hit crossing
+``m_blk_*``        out   Luminosity block payloads with ``valid``/``ready``, type in 63:56
+``ext_count``      out   One-cycle pulse at the first extension of a nibble, for ``CNT_LUMI_EXT``
+``nibble``         out   ``LUMI_NIBBLE``
+``status``         out   ``LUMI_STATUS`` bits 2:0
+================== ===== =========================================================================
+
+The interface figures rest on three rules for the units around it:
+
+* ``s_cnt_valid`` is high in one of phases 3 to 9, so a register write, which lands in phase 3, is
+  sampled with the counts of its own crossing. Counts reach the unit at least four cycles apart.
+* ``cfg_enable`` and ``cfg_k`` pass no flop between the voted register and the unit.
+* The service arbiter takes a luminosity block only in the cycle in which it places it as lane 0's
+  held service block, with no buffer between.
+
+The unit samples ``cfg_enable`` and ``cfg_k`` with each count and decides everything in the cycle
+after it. Its pipeline is listed below, with ``t`` the cycle of ``s_cnt_valid``. With the counts in
+phase ``p`` the stages fall in phases ``p`` to ``p + 5``, modulo 10.
+
+======= ========================================================================================
+Cycle   Work
+======= ========================================================================================
+``t``   Counts, bunch count, marks, enable and ``k`` registered. Orbits integrated compared
+        with ``2^k`` and the result registered
+``t+1`` Decision: enable (sweep start), first nibble, swap or extension, orbits integrated,
+        highest bunch count, flags, nibble number, readout start
+``t+2`` Read of word ``bcnt[11:1]`` in the accumulating bank, the new one after a swap
+``t+3`` Read data of the macro. The bin of ``bcnt[0]`` and the other bin registered
+``t+4`` 19-bit saturating add of the 14-bit count, saturation flag
+``t+5`` Word written back
+======= ========================================================================================
+
+Counts of two crossings are ten cycles apart, so a write back ends before the next read of the same
+bank, and bins ``2w`` and ``2w + 1`` in consecutive crossings never meet in flight.
+
+An orbit start is a count with bunch count 0. While a nibble is counted, an orbit start whose
+registered compare shows ``2^k`` orbits ends the nibble when the readout is idle and the other bank
+is not being swept. The decision then flips ``acc_bank_reg``, starts the readout with the nibble's
+number, orbits, number of bins (highest bunch count plus one), flags and last word, and starts the
+next nibble with this count. Otherwise the nibble is extended, its extended flag is set, and the
+first extension raises ``ext_count``. The saturation flag is set from cycle ``t+4`` and the swap
+clears it in a later cycle ``t'+1``, because counts are at least four cycles apart.
+
+Both banks are swept from the first cycle after a periphery reset, one word per cycle for 2,048
+cycles. An enable, seen at the count of crossing ``W``, sweeps the accumulating bank from ``t+2``
+to ``t+2049`` and sets the waiting state. The first nibble starts at an orbit start whose decision
+cycle finds the sweep ended. The first such count is that of crossing ``W + 205``, ten cycles per
+crossing, which is hit crossing ``W + 197``. A disable, seen the same way, clears the counting and
+waiting states and the nibble number and leaves the banks as they are. Each port serves its sweep
+first, then the accumulation's read and write when its bank accumulates, and otherwise the readout.
+A sweep of the accumulating bank runs only while no nibble is counted, and the readout bank is swept
+only after a periphery reset, so the roles never meet on a port.
+
+``lroc_lumi_read`` latches the header at the start and places it in a two-entry block FIFO. It then
+reads one word every second cycle: a word read in cycle ``u`` enters the FIFO as a data block in
+``u + 1``, and the same cycle writes it to zero. A read is issued only when its block will find a
+free entry, counting the header and a read still in flight. Each entry carries a last-block flag,
+and the readout is busy until the entry with that flag is handed over. The FIFO holds the next block
+whenever lane 0's held place frees, so the last data block is handed over in a cycle in which lane 0
+picks the service block before it (phase 7 of the crossing before that block leaves). The readout
+turns idle one cycle later. The decision for the orbit start of hit crossing ``h`` is in crossing
+``h + 8``, at the phase of the counts plus one, which with lane 0's eight blocks of 16 or 17
+crossings from one service block to the next gives the window of interface section 10.4.
+
+Every control and pipeline register takes the synchronous periphery reset. The reset sets both
+sweeps, empties the block FIFO and ends the readout, so nothing is sent. ``AW`` (default
+``LROC_LUMI_AW``, 11) sets the bank size and ``K_MIN`` (default 4) the least ``k``, so a proof can
+run on banks of ``2^AW`` words with bunch counts below ``2^(AW + 1)`` and short nibbles. Below 4,096
+bits a bank is built from flops with the macro's registered read, so the proof sees the same
+timing. ``make lint-unit-lumi`` lints the unit alone at the product size and at ``AW = 3``.
+
+3.9 One-port RAM wrapper
+------------------------
+
+``lroc_ram_sp`` (parameters ``WIDTH``, ``DEPTH``, ``AW``) has one port: ``ce``, ``we``, ``addr``,
+``wdata`` and ``rdata``. A cycle with ``ce`` and without ``we`` reads, and the word is on ``rdata``
+from the next cycle until the next read. A cycle with ``ce`` and ``we`` writes and leaves ``rdata`` as
+it was. There is no write mask. Arrays of up to 4,096 bits are flops with a registered read and take
+no reset. Larger arrays map to a PDK macro, which on ASAP7 is ``fakeram7_2048x39`` for 2,048 words of
+39 bits. Any other large shape stops elaboration with the missing module
+``lroc_ram_sp_shape_has_no_pdk_macro``. Synthesis and layout take the macro as a black box from the
+PDK's views. ``dv/models/fakeram7_2048x39.v`` is the project's simulation model of the macro, with the
+same read and write behaviour, and only the simulation file lists name it.
 
 4 Protocol models
 =================
