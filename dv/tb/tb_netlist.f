@@ -7,5 +7,6 @@
 +incdir+rtl
 +incdir+dv/tb
 +define+LROC_TB_NETLIST
+dv/models/fakeram7_2048x39.v
 dv/tb/lroc_tb_pkg.sv
 dv/tb/lroc_tb.sv
