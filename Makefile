@@ -8,6 +8,8 @@ MAKEFLAGS     += --no-print-directory
 BUILD         := build
 NPROC         ?= $(shell nproc)
 TOP           := lroc_top
+# simulation models of the RAM macros, which the synthesis flow takes as macros
+MACRO_MODELS  := dv/models/fakeram7_2048x39.v
 WAIVERS       := rtl/lint_waivers.vlt
 MODEL_TIMEOUT ?= 300
 FORMAL_TIMEOUT ?= 1800
@@ -88,11 +90,11 @@ lint-format:
 $(BUILDS:%=lint-verilator-%): lint-verilator-%:
 	@rm -rf $(BUILD)/lint/$* && mkdir -p $(BUILD)/lint
 	$(VERILATOR_LINT) --top-module $(TOP) --Mdir $(BUILD)/lint/$* \
-	  -f $(LIST_$*) $(WAIVERS) 2>&1 | tee $(BUILD)/lint/verilator_$*.log
+	  -f $(LIST_$*) $(MACRO_MODELS) $(WAIVERS) 2>&1 | tee $(BUILD)/lint/verilator_$*.log
 
 $(BUILDS:%=lint-slang-%): lint-slang-%:
 	@mkdir -p $(BUILD)/lint
-	$(SLANG_LINT) --top $(TOP) -f $(LIST_$*) 2>&1 | tee $(BUILD)/lint/slang_$*.log
+	$(SLANG_LINT) --top $(TOP) -f $(LIST_$*) $(MACRO_MODELS) 2>&1 | tee $(BUILD)/lint/slang_$*.log
 
 # The luminosity unit is also linted alone, at the product size and at a
 # reduced bank size that maps its RAMs to flops, with the macro model in place

@@ -7,6 +7,7 @@
 rtl/lib/lroc_sync.v
 rtl/lib/lroc_sync_rst.v
 rtl/lib/lroc_ram.v
+rtl/lib/lroc_ram_sp.v
 rtl/lib/lroc_fifo.v
 rtl/lib/lroc_tmr.v
 
@@ -32,6 +33,9 @@ rtl/lroc_evb_tree.v
 rtl/lroc_evb_tree_enc.v
 rtl/lroc_stripe.v
 rtl/lroc_lane.v
+rtl/lroc_lumi_sum.v
+rtl/lroc_lumi.v
+rtl/lroc_lumi_read.v
 
 // matrix
 rtl/lroc_region.v

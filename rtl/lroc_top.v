@@ -110,6 +110,8 @@ module lroc_top #(
   wire [   `LROC_INJ_WIDTH_W-1:0] cfg_inj_width;
   wire [`LROC_MON_INTERVAL_W-1:0] cfg_mon_interval;
   wire [`LROC_DSY_INTERVAL_W-1:0] cfg_dsy_interval;
+  wire                            cfg_lumi_enable;
+  wire [      `LROC_LUMI_K_W-1:0] cfg_lumi_k;
   wire                            cfg_latency_written;
   wire                            cfg_orbit_written;
   wire                            cfg_correction;
@@ -158,6 +160,8 @@ module lroc_top #(
       .cfg_inj_width     (cfg_inj_width),
       .cfg_mon_interval  (cfg_mon_interval),
       .cfg_dsy_interval  (cfg_dsy_interval),
+      .cfg_lumi_enable   (cfg_lumi_enable),
+      .cfg_lumi_k        (cfg_lumi_k),
       .latency_written   (cfg_latency_written),
       .orbit_written     (cfg_orbit_written),
       .correction        (cfg_correction),
@@ -258,6 +262,12 @@ module lroc_top #(
   wire                              svc_valid;
   wire [         `LROC_BLOCK_W-1:0] svc_block;
   wire                              svc_ready;
+  wire                              lumi_ext;
+  wire [                       2:0] lumi_status;
+  wire [     `LROC_LH_NIBBLE_W-1:0] lumi_nibble;
+  wire                              lumi_blk_valid;
+  wire [         `LROC_BLOCK_W-1:0] lumi_blk_data;
+  wire                              lumi_blk_ready;
 
   lroc_mon #(
       .N_COL(N_COL)
@@ -303,6 +313,9 @@ module lroc_top #(
       .s_stamp_rsp_data  (stamp_rsp_data),
       .col_loss          (col_loss),
       .col_stall         (col_stall),
+      .lumi_ext          (lumi_ext),
+      .lumi_status       (lumi_status),
+      .lumi_nibble       (lumi_nibble),
       .bcnt              (mon_bcnt),
       .bc_err            (mon_bc_err),
       .desync            (mon_desync),
@@ -314,6 +327,9 @@ module lroc_top #(
       .s_rb_addr         (rb_addr),
       .s_rb_data         (rb_data),
       .s_rb_ready        (rb_ready),
+      .s_lumi_valid      (lumi_blk_valid),
+      .s_lumi_block      (lumi_blk_data),
+      .s_lumi_ready      (lumi_blk_ready),
       .m_svc_valid       (svc_valid),
       .m_svc_block       (svc_block),
       .m_svc_ready       (svc_ready)
@@ -332,6 +348,7 @@ module lroc_top #(
   wire [                 N_COL-1:0] eoc_mk_valid;
   wire [  N_COL*`LROC_MARKER_W-1:0] eoc_mk_data;
   wire [                 N_COL-1:0] eoc_mk_ready;
+  wire [N_COL*`LROC_COL_HITS_W-1:0] col_hits;
 
   genvar col;
   generate
@@ -366,6 +383,7 @@ module lroc_top #(
           .m_mk_ready (mk_ready),
           .done       (col_done[col]),
           .loss_sum   (col_loss[col*`LROC_COL_LOSS_W+:`LROC_COL_LOSS_W]),
+          .hit_sum    (col_hits[col*`LROC_COL_HITS_W+:`LROC_COL_HITS_W]),
           .stall      (col_stall[col]),
           .rvalid     (col_rvalid[col]),
           .rdata      (col_rdata[col*`LROC_RDATA_W+:`LROC_RDATA_W])
@@ -391,6 +409,51 @@ module lroc_top #(
       );
     end
   endgenerate
+
+  // ---------------------------------------------------------------------------
+  // Luminosity counts
+  // ---------------------------------------------------------------------------
+  wire                           cnt_valid;
+  wire [`LROC_MATRIX_HITS_W-1:0] cnt_hits;
+  wire [       `LROC_BCNT_W-1:0] cnt_bcnt;
+  wire                           cnt_orbit;
+  wire                           cnt_mreset;
+
+  lroc_lumi_sum #(
+      .N_COL(N_COL)
+  ) u_lumi_sum (
+      .clk_per      (clk_per),
+      .rst_per      (rst_per),
+      .rst_bx_per   (rst_bx_per),
+      .bx_phase     (bx_phase),
+      .col_hits     (col_hits),
+      .bcnt         (mon_bcnt),
+      .bcr          (cmd_bcr),
+      .orbit_written(cfg_orbit_written),
+      .m_cnt_valid  (cnt_valid),
+      .m_cnt_hits   (cnt_hits),
+      .m_cnt_bcnt   (cnt_bcnt),
+      .m_cnt_orbit  (cnt_orbit),
+      .m_cnt_mreset (cnt_mreset)
+  );
+
+  lroc_lumi u_lumi (
+      .clk_per     (clk_per),
+      .rst_per     (rst_per),
+      .cfg_enable  (cfg_lumi_enable),
+      .cfg_k       (cfg_lumi_k),
+      .s_cnt_valid (cnt_valid),
+      .s_cnt_hits  (cnt_hits),
+      .s_cnt_bcnt  (cnt_bcnt),
+      .s_cnt_orbit (cnt_orbit),
+      .s_cnt_mreset(cnt_mreset),
+      .m_blk_valid (lumi_blk_valid),
+      .m_blk_data  (lumi_blk_data),
+      .m_blk_ready (lumi_blk_ready),
+      .ext_count   (lumi_ext),
+      .nibble      (lumi_nibble),
+      .status      (lumi_status)
+  );
 
   // ---------------------------------------------------------------------------
   // Event builder
