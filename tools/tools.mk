@@ -13,7 +13,7 @@ EDA_TOOLS := gatesyn laypnr poppy eqcheck
 # The lint mode passes latches, loops and undriven or multiply driven nets
 # unless --rules chip and --no-latches are both given.
 SYN_LINT = gatesyn lint --top $(TOP) --rules chip --no-latches \
-           --threads $(NPROC) -f $(1)
+           --threads $(NPROC) $(addprefix --ours ,$(MACRO_MODELS)) -f $(1)
 
 # -----------------------------------------------------------------------------
 # Simulator
