@@ -22,9 +22,10 @@ lroc_evb        1           clk_per   header, column merge, row delta, hit cap, 
 lroc_evb_tree   1           clk_per   row accumulators and tree-record encoder of the tree format
 lroc_stripe     1           clk_per   round-robin distribution of data blocks to the lanes
 lroc_lane       4           clk_per   block FIFO, service share, idle, scrambler, gearbox
+lroc_lumi_sum   1           clk_per   matrix hit count, delayed bunch count and marks for lroc_lumi
 lroc_lumi       1           clk_per   luminosity banks, nibbles, swap and extension, luminosity
                                       blocks
-lroc_ccol       N_COL       clk_bx    column base, 384 regions, drain tree, markers, loss sum
+lroc_ccol       N_COL       clk_bx    column base, 384 regions, drain tree, markers, loss and hit sums
 lroc_region     384/column  clk_bx    synchronizers, leading edges, ToT, pixel configuration
 lroc_rbuf       1/region    clk_bx    stamp counter, six entries, expiry, tagging, drops
 lroc_eoc        N_COL       both      hit FIFO and marker queue across the 10:1 boundary
@@ -47,9 +48,9 @@ Every path between the domains starts and ends at a flop. Inside the periphery (
 FIFOs, the phase counter and the resets) such a path meets one ``clk_per`` period. A ``clk_per`` flop
 that feeds a core column is updated at the end of phase 7 at the latest (``LROC_PHASE_CW``) and holds
 its value until the ``clk_bx`` edge has captured it, which leaves two periods for the path. The
-periphery counts the loss and stall outputs of the columns in phase 1 (``LROC_PHASE_COL_COUNT``) and
-reads ``done`` and the read data in phase 2 (``LROC_PHASE_COL_READ``), two and three periods after the
-``clk_bx`` edge that launched them. These windows hold the wire to the farthest column (section 7.3).
+periphery takes the loss sums, hit sums and stall outputs of the columns in phase 1
+(``LROC_PHASE_COL_COUNT``) and reads ``done`` and the read data in phase 2 (``LROC_PHASE_COL_READ``),
+two and three periods after the ``clk_bx`` edge that launched them. These windows hold the wire to the farthest column (section 7.3).
 
 2.3 Control word
 ----------------
@@ -125,8 +126,8 @@ hit word holds region row, region column, hit map, four ToT fields and the windo
 holds the tag, the column's hit count for the tag and the count of the tag's entries freed by a drop
 of the tag while it drained. ``done`` is high for one crossing, the crossing after the marker was
 written. ``stall`` is high in every crossing in which a grant was held back by a full FIFO.
-``loss_sum`` is the column's sum of region losses of one crossing, registered every crossing after a
-fixed pipeline delay.
+``loss_sum`` is the column's sum of region losses of one crossing and ``hit_sum`` its sum of region
+hits, both registered every crossing after the same fixed pipeline delay (section 3.10).
 
 The read side presents a registered head word and marker in ``clk_per`` with ``valid``/``ready``
 (show-ahead). It accepts a pop at least every second ``clk_per`` cycle. Both pointers are reset by
@@ -140,7 +141,7 @@ The column base registers the control word and drives the 384 regions. For each 
 the tag bus, the drop operation, the reload, the drain state (active and tag), a one-hot drain grant,
 write enables per pixel with the write data, and a read select. Each region returns a drain request,
 its drain record (hit map, four ToT fields, window offset) of the lowest requesting entry, its loss
-count and drop count of the crossing, and its read data, which is zero unless the region is
+count, drop count and hit pulse of the crossing, and its read data, which is zero unless the region is
 selected. The column base combines requests with a fixed-priority tree (region row, then region
 column), and the records and read data with AND-OR trees.
 
@@ -162,7 +163,10 @@ the descriptor, writes it into the header's format flag and keeps it for the eve
 a read in the next cycle. A stamp check request from ``lroc_mon`` accepted by ``lroc_cfg`` in crossing
 ``a`` is evaluated by the regions in ``a + 1`` and answered in ``a + 2`` with the stamp of ``a + 1``.
 Register blocks pass from ``lroc_cfg`` through ``lroc_mon``, which merges them with monitoring blocks
-into one service stream for lane 0.
+into one service stream for lane 0. Luminosity blocks from ``lroc_lumi`` join that stream as its
+third source (section 3.10). ``LUMI_CTRL`` (0x14) is the 19th voted register of ``lroc_cfg``, and
+``lroc_mon`` answers reads of ``CNT_LUMI_EXT`` (0x2C), ``LUMI_STATUS`` (0x35) and ``LUMI_NIBBLE``
+(0x36), since every address above 0x1F is forwarded to it.
 
 3.6 Builder items
 -----------------
@@ -384,6 +388,91 @@ no reset. Larger arrays map to a PDK macro, which on ASAP7 is ``fakeram7_2048x39
 ``lroc_ram_sp_shape_has_no_pdk_macro``. Synthesis and layout take the macro as a black box from the
 PDK's views. ``dv/models/fakeram7_2048x39.v`` is the project's simulation model of the macro, with the
 same read and write behaviour, and only the simulation file lists name it.
+
+3.10 Hit count path
+-------------------
+
+Each region gives a hit pulse (``hit``) in every crossing in which it forms a region hit, that is in
+which it has a leading edge, valid stamps, and neither reset nor column mask. The pulse is the
+buffer's allocation request before the free-entry and reload checks, so a hit that is stored, one
+lost to overflow and one lost in the crossing of a changing reload all give it. It is combinational
+and adds no register to the region. A hit of crossing ``h`` gives its pulse in crossing ``h + 2``,
+when the region allocates it.
+
+The column base sums the 384 pulses in the groups of the loss sum: each group of eight region rows
+(32 regions) is added into a 6-bit register, and the twelve group sums into the 9-bit ``hit_sum``
+register, one crossing later. ``hit_sum`` of the pulses of crossing ``x`` is therefore out in crossing
+``x + 2``, beside the loss sum of the same crossing, and the column leaves the count of hit crossing
+``h`` in crossing ``h + 4``. Both registers take ``rst_any_bx``. ``lroc_ccol_chk`` asserts that
+``hit_sum`` equals the number of pulses two crossings before.
+
+``lroc_lumi_sum`` turns the column counts into the count stream of ``lroc_lumi``. Its pipeline is
+listed below for hit crossing ``h``, with the phase at whose end each register is written.
+
+================ ======== ====================================================================
+Crossing         Phase    Work
+================ ======== ====================================================================
+``h + 4``        1        ``hit_sum`` of every column taken (two periods after its edge)
+``h + 4``        2        Eight sums of four columns, 11 bits
+``h + 4``        3        Two sums of four, 13 bits
+``h + 4``        4        Matrix count, 14 bits
+``h + 5``        1        Bunch count of ``lroc_mon_bunch`` taken before a BCR can change it
+``h + 5``        2        Line entry 0 written: matrix count, ``bcnt(h)`` from ``lroc_mon_bunch``,
+                          orbit mark of an ``ORBIT`` write of this crossing, matrix-reset mark
+``h + 6``        2        Entry 1, with the orbit mark of a BCR of this crossing that moved the count
+``h + 7``        2        Entry 2
+``h + 8``        2        Entry 3, which drives ``m_cnt_*``. ``m_cnt_valid`` is high in phase 3
+================ ======== ====================================================================
+
+The adder stages run every cycle, so a stage holds the sum of phase 1's counts from phase 5 until
+phase 4 of the next crossing, when line entry 0 has taken it. The line moves in phase 2, the phase
+of the command pulses, and holds its outputs for ten cycles. The counts, bunch count and marks of hit
+crossing ``h`` therefore reach ``lroc_lumi`` in crossing ``h + 8`` (``D = 8``), in phase 3, which is
+also the first phase in which a register write of that crossing is seen. The layout build sums two
+columns on the same tree, with the other 30 inputs tied to zero. Synthesized alone for the chip at the
+slow corner, the unit has 1,830 cells (546 registers) and meets the 2,500 ps clock with an estimated
+515 ps to spare.
+
+The bunch count that ``lroc_mon_bunch`` gives in crossing ``c`` belongs to crossing ``c - 5``. The BCR
+of a frame with first crossing ``F`` takes effect in phase 2 of ``F + 5`` and makes that count 0, so the
+line takes it in phase 2 and gets ``bcnt(F) = 0``. The count taken in phase 1 of the same crossing is
+the one that the chip had for ``F`` before the BCR, and a BCR that finds it not 0 marks hit crossing
+``F - 1``, which is line entry 0 at that moment. ``cfg_orbit`` changes in phase 3 of the crossing ``W``
+in which an ``ORBIT`` write takes effect, and the count of ``W - 4`` is the first that the bunch
+counter forms with it in phase 9 of ``W``, so the write marks ``W - 5``, the entry written in the same
+phase 2.
+
+The regions take the matrix reset from a ``clk_bx`` register, one crossing after the crossing in which
+``rst_bx`` rises, and form no hit until the stamp reload that follows the reset reaches them in
+crossing ``E + 1``. With ``rst_bx_n`` asserted during crossing ``m``, the hits of crossings ``m - 1``
+to ``E - 1`` are therefore not formed. ``lroc_lumi_sum`` takes ``rst_bx_per`` at the end of phase 9 of
+every crossing, the edge at which the regions' register takes ``rst_bx``, and marks hit crossing
+``h`` when the reset was seen at the end of ``h`` or of ``h + 1``. A pin that falls inside the last
+``clk_per`` cycle of ``m`` is seen by both at the same edge.
+
+A periphery reset clears the column registers, the adder inputs and the line, so the counts and
+marks of the eight crossings in flight are lost. The bunch counts of the line restart at the values
+that ``ORBIT``'s reset value gives to crossings ``E - 9`` to ``E - 6``, so the stream carries the
+bunch counts 3,556 to 3,563 in crossings ``E`` to ``E + 7`` and 0 for hit crossing ``E`` in
+``E + 8``. ``lroc_lumi_sum_chk`` asserts that ``m_cnt_valid`` is high in phase 3 of every crossing
+outside periphery reset and in no other phase, that the stream holds still between two such cycles,
+and the ranges of the column and matrix counts.
+
+``lroc_mon_svc`` loads lane 0's held service block from three sources. A waiting register block goes
+first. Otherwise a due monitoring block and a waiting luminosity block take turns through
+``lumi_turn_reg``, which is set by a monitoring block and cleared by a luminosity block, and is clear
+after a periphery reset. A luminosity block is taken (``s_lumi_ready``) in the cycle in which it is
+loaded. With no luminosity block offered the choice and the blocks are those of release 1.1.
+
+The register block of a read that takes effect in crossing ``R`` enters the queue in phase 4 of
+``R``. At most one block is held ahead of it, so in the worst case lane 0 takes a held luminosity or
+monitoring block in phase 7 of ``R - 1`` and loads the next one of them in the same cycle. That block
+leaves at the next allowed service slot, eight blocks later, and the register block eight blocks after
+that. Sixteen blocks are 33 lane words, so the register block is picked in crossing ``R + 32`` and
+leaves lane 0 in ``R + 33``. This is the bound with luminosity blocks always waiting, at every nibble
+length, and also with monitoring blocks due in every crossing as in release 1.1. The tests
+``svc_latency_*`` drive ``lroc_mon_svc`` and lane 0 with reads 17 to 20 crossings apart and measure
+this worst case against the 40 crossings of the interface.
 
 4 Protocol models
 =================
@@ -887,7 +976,7 @@ would make the hold repair cover the whole clock tree of the column on every pix
 maximum delay is unchanged.
 
 The core column's ports on the virtual ``clk_per`` (the control word, the column settings, ``done``,
-the read data, ``loss_sum`` and ``stall``) keep 500 ps of each window inside the column, counted
+the read data, ``loss_sum``, ``hit_sum`` and ``stall``) keep 500 ps of each window inside the column, counted
 from an ideal clock in ``syn/lroc_ccol.sdc``. The column's own clock tree takes more than that
 across its die (section 7.4). The budget assumes that on the chip the clock reaches the column's
 registers when it reaches the periphery's, which the chip's clock distribution must provide.
@@ -925,9 +1014,10 @@ estimate and not a layout result, because the two-column layout has no wire of t
 The end-of-column FIFOs are placed in the periphery, so their pointers cross between the clocks inside
 it. The signals that cross the wire fall into six groups: the control word (``cw_i``, with the tag bus
 and tag operation, the stamp reload and the configuration access), the column settings
-(``latency_eff`` and ``col_masked``), ``done`` with the read data (``rvalid`` and ``rdata``),
-``loss_sum`` with ``stall``, the FIFO write side (``m_hit_*`` and ``m_mk_*``) with ``rst_bx``,
-``rst_any_bx`` and the fixed ``col_index``, and the injection strobe (``inj_pulse``). They are listed
+(``latency_eff`` and ``col_masked``), ``done`` with the read data (``rvalid`` and ``rdata``), the
+counts ``loss_sum`` and ``hit_sum`` with ``stall``, the FIFO write side (``m_hit_*`` and ``m_mk_*``)
+with ``rst_bx``, ``rst_any_bx`` and the fixed ``col_index``, and the injection strobe
+(``inj_pulse``). They are listed
 in the following table with the window between launch and capture and the shares of the two blocks,
 all in ps. The wire share is what is left, and the margin is that share less 3.2 ns of wire and
 0.2 ns of clock skew between the middle and the edge of the chip.
@@ -938,7 +1028,7 @@ Group                   Launch                 Capture              Window Perip
 Control word            ``clk_per``, phase 7   ``clk_bx``           5,000  500       500    4,000 600
 Column settings         ``clk_per``, any write ``clk_bx``           5,000  500       500    4,000 600
 Done and read data      ``clk_bx``             ``clk_per``, phase 2 7,500  2,000     500    5,000 1,600
-Loss and stall          ``clk_bx``             ``clk_per``, phase 1 5,000  1,000     500    3,500 100
+Counts and stall        ``clk_bx``             ``clk_per``, phase 1 5,000  1,000     500    3,500 100
 FIFO write side, resets ``clk_bx``             ``clk_bx``           25,000 5,000     20,000 none  see text
 Injection strobe        ``clk_per``            pixel                2,500  500       2,000  none  see text
 ======================= ====================== ==================== ====== ========= ====== ===== ========
@@ -954,8 +1044,8 @@ keep only 100 ps of margin even there.
 The exceptions hold only while the launching flops hold still in the window. ``lroc_trig_chk``,
 ``lroc_mon_chk`` and ``lroc_cfg_chk`` assert that the control word changes only at the end of phase 7,
 and ``lroc_cfg_chk`` asserts that ``latency_eff`` and the column mask never change at the end of
-phase 8 (``a_col_inputs_hold``). The column drives ``done``, ``loss_sum``, ``stall``, ``rvalid`` and
-``rdata`` from ``clk_bx`` flops, which change only at a crossing edge, and the periphery reads them
+phase 8 (``a_col_inputs_hold``). The column drives ``done``, ``loss_sum``, ``hit_sum``, ``stall``,
+``rvalid`` and ``rdata`` from ``clk_bx`` flops, which change only at a crossing edge, and the periphery reads them
 only in the phases above.
 
 The ``clk_bx`` groups have a whole crossing of 25,000 ps. The constraints share it between the blocks
