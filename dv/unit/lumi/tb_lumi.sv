@@ -120,7 +120,8 @@ module tb_lumi;
     RDY_PULSE,
     RDY_HOLD,
     RDY_RANDOM,
-    RDY_NEVER
+    RDY_NEVER,
+    RDY_LANE
   } rdy_e;
   rdy_e        rdy_mode;
   int          other_pct;
@@ -131,6 +132,7 @@ module tb_lumi;
   int          lane_blocks;
   int          svc_last;
   bit          svc_open;
+  bit          lane_held;
   bit          guard_on;
   int          n_guarded;
 
@@ -140,6 +142,7 @@ module tb_lumi;
   bit          rst_req;
   int          rst_len;
   bit          rst_first_access;
+  bit          rst_enable_after;
 
   // checks
   bit          blk_held;
@@ -270,9 +273,13 @@ module tb_lumi;
   // ---------------------------------------------------------------------------
   // Lane 0 service share
   // ---------------------------------------------------------------------------
-  // Block boundaries of lane 0 fall every 20.625 cycles. A luminosity block
-  // may take a boundary when no service block went in the seven before, and a
-  // register or monitoring block takes it instead in other_pct of them.
+  // Block boundaries of lane 0 fall every 20.625 cycles, and a service block
+  // may go at a boundary when none went in the seven before. RDY_LANE follows
+  // lane 0: it holds one service block for its next slot and chooses the next
+  // one when the held block goes, or at once when none is held; a register or
+  // monitoring block is chosen instead in other_pct of the choices. RDY_PULSE
+  // and RDY_HOLD offer each slot to the unit itself, for one cycle or until
+  // taken, and give other_pct of the slots to other blocks.
   function automatic bit lane_boundary();
     return (cycle * 8) / LANE_BLOCK_X8 != ((cycle - 1) * 8) / LANE_BLOCK_X8;
   endfunction
@@ -305,7 +312,15 @@ module tb_lumi;
         else svc_open = 1'b1;
       end
     end
+    if (rdy_mode == RDY_LANE && b && lane_held && lane_blocks - svc_last >= SVC_WINDOW) begin
+      lane_held = 1'b0;
+      svc_last = lane_blocks;
+      if ($urandom_range(0, 99) < other_pct) lane_held = 1'b1;
+    end
+    if (rdy_mode == RDY_LANE && !lane_held && $urandom_range(0, 4999) < other_pct)
+      lane_held = 1'b1;
     case (rdy_mode)
+      RDY_LANE:   r = !lane_held;
       RDY_ALWAYS: r = 1'b1;
       RDY_NEVER:  r = 1'b0;
       RDY_PULSE:  r = svc_open && b;
@@ -443,8 +458,11 @@ module tb_lumi;
       set_enable = 1'b0;
       blk_held = 1'b0;
       svc_open = 1'b0;
+      lane_held = 1'b0;
       clear_history();
     end
+
+    if (first_after && rst_enable_after) set_enable = 1'b1;
 
     // configuration
     cfg_enable = set_enable;
@@ -499,6 +517,7 @@ module tb_lumi;
         svc_open = 1'b0;
         svc_last = lane_blocks;
       end
+      lane_held = 1'b1;
     end
     if (ext_count) n_ext_pulses++;
     model_errors();
@@ -532,12 +551,13 @@ module tb_lumi;
   // Test steps
   // ---------------------------------------------------------------------------
   // Reset of len cycles whose first cycle after it carries a count.
-  task automatic periph_reset(int len = 2 * PHASES, bit access = 1'b1);
+  task automatic periph_reset(int len = 2 * PHASES, bit access = 1'b1, bit enable_after = 1'b0);
     int end_phase = (valid_phase + PHASES - 1) % PHASES;
     while ((phase + len) % PHASES != end_phase) cyc();
     rst_req = 1'b1;
     rst_len = len;
     rst_first_access = access;
+    rst_enable_after = enable_after;
     cyc();
     while (cycle < rst_until) cyc();
   endtask
@@ -661,7 +681,7 @@ module tb_lumi;
     hits_max = 400;
     hits_bunch = 1'b0;
     n_sent = 0;
-    rdy_mode = RDY_PULSE;
+    rdy_mode = RDY_LANE;
     other_pct = 20;
     ready_pct = 50;
     stall_permille = 0;
@@ -670,11 +690,13 @@ module tb_lumi;
     lane_blocks = 0;
     svc_last = -SVC_WINDOW;
     svc_open = 1'b0;
+    lane_held = 1'b0;
     guard_on = 1'b1;
     n_guarded = 0;
     rst_prev = 1'b0;
     rst_req = 1'b0;
     rst_first_access = 1'b0;
+    rst_enable_after = 1'b0;
     blk_held = 1'b0;
     n_ext_pulses = 0;
     n_status_checks = 0;
@@ -697,11 +719,13 @@ module tb_lumi;
       "swaps":          test_swaps();
       "extend":         test_extend();
       "saturate":       test_saturate();
+      "complete_window": test_complete_window();
       "enable_readout": test_enable_readout();
       "orbit_change":   test_orbit_change();
       "bcr_boundary":   test_bcr_boundary();
       "mreset":         test_mreset();
       "reset_periph":   test_reset_periph();
+      "long_orbit":     test_long_orbit();
       "backpressure":   test_backpressure();
       "k_values":       test_k_values();
       "random":         test_random();

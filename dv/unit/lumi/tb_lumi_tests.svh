@@ -40,7 +40,7 @@
   // lengths, two nibbles or more each, with lane 0's service share.
   task automatic test_swaps();
     int lens[6] = '{16, 17, 31, 64, 33, 20};
-    rdy_mode = RDY_PULSE;
+    rdy_mode = RDY_LANE;
     other_pct = 20;
     start(4, lens[0]);
     foreach (lens[i]) begin
@@ -63,7 +63,7 @@
   // extensions.
   task automatic test_extend();
     int ext_before;
-    rdy_mode = RDY_PULSE;
+    rdy_mode = RDY_LANE;
     other_pct = 90;
     start(4, 64);
     wait_nibbles(4);
@@ -82,6 +82,54 @@
     other_pct = 0;
     wait_nibbles(4);
     hand(!last_sent().flags[FL_EXTENDED], "stimulus: the last nibble under full service not extended");
+    settle();
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Readout complete at an orbit start
+  // ---------------------------------------------------------------------------
+  // The last block of a readout is handed over a given number of cycles from
+  // the orbit start at which the nibble being counted holds 2^k orbits: two
+  // crossings or more before it the nibble ends, three crossings or more
+  // after it the nibble is extended by one orbit.
+  task automatic last_block_at(int offset);
+    int c;
+    int v;
+    int n = model.sent.size();
+    int ext = model.ext_total;
+    rdy_mode = RDY_ALWAYS;
+    wait_swap();
+    wait_block(1);
+    rdy_mode = RDY_NEVER;
+    while (!(model.orbits == (1 << model.k) && next_start(now) > now)) cyc();
+    c = next_start(now);
+    v = c * PHASES + valid_phase;
+    while (cycle < v + offset - 1) cyc();
+    rdy_mode = RDY_ALWAYS;
+    cyc();
+    rdy_mode = RDY_NEVER;
+    hand(model.pending() == 0, $sformatf("stimulus: last block taken at offset %0d", offset));
+    xings(LOOK + 4);
+    if (offset < 0) begin
+      hand(model.sent.size() == n + 2 && model.first == c, $sformatf(
+           "stimulus: nibble ended at crossing %0d with the last block %0d cycles before", c,
+           -offset));
+    end else begin
+      hand(model.sent.size() == n + 1 && model.ext_total == ext + 1, $sformatf(
+           "stimulus: nibble extended at crossing %0d with the last block %0d cycles after", c,
+           offset));
+    end
+  endtask
+
+  task automatic test_complete_window();
+    int offsets[10] = '{-21, 31, -25, 35, -40, 60, -21, 31, -100, 200};
+    guard_on = 1'b0;
+    start(4, 16);
+    wait_swap();
+    foreach (offsets[i]) last_block_at(offsets[i]);
+    rdy_mode = RDY_LANE;
+    other_pct = 0;
+    wait_nibbles(2);
     settle();
   endtask
 
@@ -153,7 +201,7 @@
 
   task automatic test_enable_readout();
     int m;
-    rdy_mode = RDY_PULSE;
+    rdy_mode = RDY_LANE;
     other_pct = 0;
     bunch_pattern(4000);
     start(4, 64);
@@ -185,6 +233,26 @@
     enable(1'b1);
     wait_counting();
     hand(model.pending() > 0, "stimulus: readout still running when the first nibble starts");
+    wait_nibbles(2);
+
+    // off in the crossing after a swap: the ended nibble is read out
+    wait_swap();
+    enable(1'b0);
+    hand(model.pending() > 0, "stimulus: the nibble ended before the disable is in readout");
+    xings(30);
+    enable(1'b1);
+    wait_counting();
+    wait_nibbles(2);
+
+    // off from the orbit start that would have ended the nibble: discarded
+    wait_readout();
+    run_to(boundary(64));
+    m = model.sent.size();
+    enable(1'b0);
+    xings(2);
+    hand(model.sent.size() == m && model.pending() == 0, "stimulus: no nibble ended at the disable");
+    enable(1'b1);
+    wait_counting();
     wait_nibbles(2);
 
     // off while counting, with no readout
@@ -252,7 +320,7 @@
   task automatic test_bcr_boundary();
     int len = 32;
     int offsets[14] = '{1, 2, 3, 4, 5, 6, 7, 8, 0, -1, -2, -8, 20, -20};
-    rdy_mode = RDY_PULSE;
+    rdy_mode = RDY_LANE;
     other_pct = 0;
     start(4, len);
     wait_swap();
@@ -334,7 +402,7 @@
 
   task automatic test_reset_periph();
     int len = 32;
-    rdy_mode = RDY_PULSE;
+    rdy_mode = RDY_LANE;
     other_pct = 0;
     start(4, len);
     wait_nibbles(2);
@@ -380,6 +448,36 @@
     wait_block(4);
     periph_reset(2 * PHASES);
     after_reset(0, 0);
+
+    // Enabled in the first cycle after the reset, which carries a count. The
+    // crossing 205 later is no orbit start, so whether the enable applies to
+    // that first count or the next cannot move the first nibble.
+    wait_swap();
+    wait_block(6);
+    periph_reset(3 * PHASES, 1'b1, 1'b1);
+    restart_stream(1);
+    wait_counting();
+    wait_nibbles(2);
+    settle();
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Longest orbits
+  // ---------------------------------------------------------------------------
+  // ORBIT at 4,095 fills 2,048 words up to the last, and a full 3,564-bunch
+  // orbit follows, with the lane taking every block offered.
+  task automatic test_long_orbit();
+    rdy_mode = RDY_ALWAYS;
+    hits_zero_pct = 10;
+    hits_max = 2000;
+    start(4, 4095);
+    wait_swap();
+    hand(last_sent().n_bins == 4095, $sformatf("stimulus: %0d bins", last_sent().n_bins));
+    set_orbit(3564);
+    rdy_mode = RDY_LANE;
+    other_pct = 0;
+    wait_nibbles(2);
+    hand(last_sent().n_bins == 3564, $sformatf("stimulus: %0d bins", last_sent().n_bins));
     settle();
   endtask
 
@@ -413,7 +511,7 @@
   // k = 4 and k = 7, values below 4 acting as 4, and k changed in mid-nibble
   // both above and below the orbits already counted.
   task automatic test_k_values();
-    rdy_mode = RDY_PULSE;
+    rdy_mode = RDY_LANE;
     other_pct = 0;
     start(4, 16);
     wait_nibbles(3);
@@ -465,8 +563,8 @@
         enable(1'b1);
       end else if (r < 56) write_k($urandom_range(0, 6));
       else if (r < 72) begin
-        rdy_mode = rdy_e'($urandom_range(0, 4));
-        if (rdy_mode == RDY_NEVER && $urandom_range(0, 1)) rdy_mode = RDY_PULSE;
+        rdy_mode = rdy_e'($urandom_range(0, 5));
+        if (rdy_mode == RDY_NEVER && $urandom_range(0, 1)) rdy_mode = RDY_LANE;
         other_pct = $urandom_range(0, 90);
         ready_pct = $urandom_range(2, 100);
         stall_permille = $urandom_range(0, 10);
