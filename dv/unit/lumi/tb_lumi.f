@@ -4,6 +4,11 @@
 +incdir+rtl
 
 // design
+dv/models/fakeram7_2048x39.v
+rtl/lib/lroc_ram.v
+rtl/lib/lroc_fifo.v
+rtl/lib/lroc_ram_sp.v
+rtl/lroc_lumi_read.v
 rtl/lroc_lumi.v
 
 // testbench

@@ -154,7 +154,6 @@ module tb_lumi;
   bit [2:0]    st_dut_hist    [$];
   int          nib_model_hist [$];
   int          nib_dut_hist   [$];
-  bit          nib_valid_hist [$];
   int          n_status_checks;
 
   // ---------------------------------------------------------------------------
@@ -360,7 +359,6 @@ module tb_lumi;
     st_dut_hist.push_back(status);
     nib_model_hist.push_back(model.nibble_out());
     nib_dut_hist.push_back(nibble);
-    nib_valid_hist.push_back(model.enable);
     ext_hist.push_back(model.ext_total);
     if (ext_hist.size() > EXT_DELAY + 1) void'(ext_hist.pop_front());
     ext_lo = ext_hist[0];
@@ -387,7 +385,7 @@ module tb_lumi;
       begin
         bit steady = 1'b1;
         for (int j = n - 2 * SETTLE; j <= n; j++)
-          if (nib_model_hist[j] != nib_model_hist[m] || !nib_valid_hist[j]) steady = 1'b0;
+          if (nib_model_hist[j] != nib_model_hist[m]) steady = 1'b0;
         if (steady && nib_dut_hist[m] != nib_model_hist[m])
           fail($sformatf("nibble number %0d, expected %0d, %0d crossings ago", nib_dut_hist[m],
                          nib_model_hist[m], SETTLE));
@@ -397,7 +395,6 @@ module tb_lumi;
       void'(st_dut_hist.pop_front());
       void'(nib_model_hist.pop_front());
       void'(nib_dut_hist.pop_front());
-      void'(nib_valid_hist.pop_front());
     end
   endfunction
 
@@ -407,7 +404,6 @@ module tb_lumi;
     st_dut_hist.delete();
     nib_model_hist.delete();
     nib_dut_hist.delete();
-    nib_valid_hist.delete();
     ext_hist.delete();
   endfunction
 

@@ -244,9 +244,10 @@
     wait_counting();
     wait_nibbles(2);
 
-    // off from the orbit start that would have ended the nibble: discarded
+    // off from the orbit start that would have ended the nibble, or the
+    // crossing before it: discarded
     wait_readout();
-    run_to(boundary(64));
+    run_to(boundary(64) - 1);
     m = model.sent.size();
     enable(1'b0);
     xings(2);
@@ -345,6 +346,11 @@
                                                     -j));
       end
     end
+    // BCRs in four crossings in a row in mid-nibble: orbits of one crossing
+    // add to bin 0 in consecutive crossings
+    wait_swap();
+    xings(100);
+    for (int j = 0; j < 4; j++) sched_bcr(gen_next + 3 + j);
     wait_nibbles(2);
     settle();
   endtask
