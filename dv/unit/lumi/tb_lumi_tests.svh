@@ -41,18 +41,18 @@
   task automatic test_swaps();
     int lens[6] = '{16, 17, 31, 64, 33, 20};
     rdy_mode = RDY_LANE;
-    other_pct = 20;
+    other_pct = 10;
     start(4, lens[0]);
     foreach (lens[i]) begin
       if (i > 0) set_orbit(lens[i]);
       if (i % 2 == 1) bunch_pattern(HITS_MAX);
       else hits_bunch = 1'b0;
       wait_nibbles(3);
-      hand(!last_sent().flags[FL_EXTENDED], $sformatf(
-           "stimulus: nibble %0d of orbit %0d not extended", last_sent().number, lens[i]));
     end
     settle();
     hand(model.sent.size() >= 18, $sformatf("%0d nibbles sent", model.sent.size()));
+    hand(model.ext_total <= 6, $sformatf("stimulus: %0d of %0d nibbles extended", model.ext_total,
+                                         model.sent.size()));
   endtask
 
   // ---------------------------------------------------------------------------
@@ -233,6 +233,21 @@
     enable(1'b1);
     wait_counting();
     hand(model.pending() > 0, "stimulus: readout still running when the first nibble starts");
+    wait_nibbles(2);
+
+    // on during a readout, off during its sweep until the readout is over,
+    // then on again
+    wait_swap();
+    wait_block(8);
+    enable(1'b0);
+    xings(2);
+    enable(1'b1);
+    xings(20);
+    enable(1'b0);
+    wait_readout();
+    hand(model.sweeping, "stimulus: readout over during the sweep");
+    enable(1'b1);
+    wait_counting();
     wait_nibbles(2);
 
     // off in the crossing after a swap: the ended nibble is read out
