@@ -177,9 +177,9 @@ module tb_lumi;
   // ---------------------------------------------------------------------------
   // Count stream
   // ---------------------------------------------------------------------------
-  // Crossings are made LOOK crossings ahead, so an event scheduled for
-  // crossing c must be scheduled before crossing c - LOOK - 1 is made. A BCR at
-  // c sets the count of c to 0 and marks c - 1 if it moved the count. A new
+  // Crossings are made LOOK crossings ahead of the one sent, and an event of
+  // crossing c must be scheduled before crossing c - 1 is made. A BCR at c
+  // sets the count of c to 0 and marks c - 1 if it moved the count. A new
   // orbit length at c applies from c on and marks c - 1.
   function automatic int natural_next(int prev, int len);
     return prev >= len - 1 ? 0 : prev + 1;
