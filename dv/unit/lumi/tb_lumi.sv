@@ -505,6 +505,8 @@ module tb_lumi;
                      block_str(blk_held_data)));
     blk_held = m_blk_valid && !m_blk_ready;
     blk_held_data = m_blk_data;
+    if (m_blk_valid && model.pending() == 0)
+      fail($sformatf("block offered with no readout in progress: %s", block_str(m_blk_data)));
 
     if (m_blk_valid && m_blk_ready) begin
       if (trace) $display("trace %0d: block %s", cycle, block_str(m_blk_data));
