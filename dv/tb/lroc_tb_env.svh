@@ -449,10 +449,12 @@ class lroc_env;
     end
     while (merge.merged.size() > 0) parser.take(merge.merged.pop_front());
     while (merge.services.size() > 0) sb.service(merge.services.pop_front());
+    while (merge.lumi_blocks.size() > 0) model.lumi.receive(merge.lumi_blocks.pop_front());
     while (parser.events.size() > 0) sb.receive(parser.events.pop_front(), n);
   endfunction
 
   function bit quiet();
-    return sb.all_received() && parser.open_event == null;
+    return sb.all_received() && parser.open_event == null && model.lumi.all_received() &&
+        !model.lumi.reading();
   endfunction
 endclass

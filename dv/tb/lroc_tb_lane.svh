@@ -248,6 +248,7 @@ class lroc_lane_merge;
   int                idle_per_lane[4];
   int                data_per_lane[4];
   int                service_history[$];
+  lroc_block         lumi_blocks[$];
 
   function new();
     foreach (per_lane[k]) per_lane[k] = new;
@@ -276,6 +277,12 @@ class lroc_lane_merge;
             lroc_report::error($sformatf("idle block on lane %0d carries %h", block.lane,
                                          block.payload));
           if (block.lane == 0) note_lane0(1'b0);
+        end
+        `LROC_BT_LUMI_HEADER, `LROC_BT_LUMI_DATA: begin
+          if (block.lane != 0)
+            lroc_report::error($sformatf("luminosity block on lane %0d", block.lane));
+          else note_lane0(1'b1);
+          lumi_blocks.push_back(block);
         end
         `LROC_BT_REGISTER, `LROC_BT_MONITOR: begin
           lroc_service_block service;

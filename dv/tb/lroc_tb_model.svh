@@ -369,10 +369,15 @@ class lroc_model;
   int                format_at[$];
   bit                format_to[$];
 
+  // luminosity counts
+  lroc_lumi          lumi;
+
   function new(int n_col);
     this.n_col = n_col;
     for (int a = 8'h20; a <= 8'h2B; a++) cnt[a] = new;
     for (int c = 0; c < 32; c++) cnt[`LROC_REG_CNT_LOSS0 + c] = new;
+    cnt[`LROC_REG_CNT_LUMI_EXT] = new;
+    lumi = new(cnt[`LROC_REG_CNT_LUMI_EXT]);
     reset_registers();
   endfunction
 
@@ -399,6 +404,7 @@ class lroc_model;
     regs[`LROC_REG_PIX_ADDR]     = 0;
     regs[`LROC_REG_PIX_DATA]     = 0;
     regs[`LROC_REG_PIX_CMD]      = 0;
+    regs[`LROC_REG_LUMI_CTRL]    = 0;
   endfunction
 
   static function int reg_mask(int address);
@@ -421,6 +427,7 @@ class lroc_model;
       `LROC_REG_PIX_ADDR:     return 16'hFFFF;
       `LROC_REG_PIX_DATA:     return 16'h007F;
       `LROC_REG_PIX_CMD:      return 16'h0007;
+      `LROC_REG_LUMI_CTRL:    return 16'h00F1;
       default:                return 0;
     endcase
   endfunction
@@ -654,6 +661,7 @@ class lroc_model;
     timeouts(n);
     start_drains(n);
     note_busy(n);
+    lumi.step(n);
   endfunction
 
   // Section 5.5, from the model's slots, which free later than the chip's.
@@ -708,6 +716,7 @@ class lroc_model;
         end
         orbit_written = 1'b0;
         bcr_crossing  = n - LROC_CMD_EFFECT;
+        lumi.bcr(n - LROC_CMD_EFFECT);
         stamps_reloaded(n);
       end
       "ecr": begin
@@ -750,7 +759,9 @@ class lroc_model;
         // the bunch count is unknown until the next BCR (section 5.3)
         orbit_written = 1'b1;
         bcr_crossing  = -1;
+        lumi.orbit_write(n, data);
       end
+      `LROC_REG_LUMI_CTRL: lumi.ctrl_write(n, data);
       `LROC_REG_LANES:   lanes_changed = n;
       `LROC_REG_PIX_CMD: pixel_access(n);
       default: ;
@@ -795,6 +806,8 @@ class lroc_model;
       r.lo = tag_counter;
       r.hi = tag_counter;
     end
+    // checked by the luminosity model once its stream has passed the read
+    if (lroc_lumi::is_lumi_register(address)) r.mask = 0;
     reg_reads.push_back(r);
   endfunction
 
@@ -1268,6 +1281,7 @@ class lroc_model;
     hits_seen++;
     if (in_bx_reset || in_per_reset || n < stamps_valid || n < latency_write) return;
     if (column_masked_for_hit(rh.ccol, n)) return;
+    lumi.count(n);
     if (!regions.exists(rh.region)) regions[rh.region] = new;
     state        = regions[rh.region];
     first_free   = -1;
@@ -1455,6 +1469,7 @@ class lroc_model;
   // Resets (section 3.2)
   // ---------------------------------------------------------------------------
   function void periphery_reset(int n);
+    lumi.periphery_reset(n);
     in_per_reset   = 1'b1;
     per_reset_from = n;
     if (tree_format()) format_change(n, 1'b0);
@@ -1502,9 +1517,11 @@ class lroc_model;
     stamps_valid  = e;
     bcr_crossing  = e;
     orbit_written = 1'b1;
+    lumi.periphery_reset_end(e);
   endfunction
 
   function void matrix_reset(int n);
+    lumi.matrix_reset(n);
     in_bx_reset   = 1'b1;
     bx_reset_from = n;
     // a trigger released during the reset has its window before E
@@ -1538,6 +1555,7 @@ class lroc_model;
     in_bx_reset    = 1'b0;
     bx_reset_until = e;
     stamps_valid   = e;
+    lumi.matrix_reset_end(e);
   endfunction
 
   function void drop_all_entries(int n);

@@ -476,6 +476,8 @@ class lroc_scoreboard;
       lroc_report::error($sformatf("register block of the read of %h in crossing %0d left %0d crossings later, bound %0d",
                                    r.address, r.crossing, latency, reg_bound));
     read_values[block.address] = block.data;
+    if (lroc_lumi::is_lumi_register(r.address))
+      model.lumi.read_later(r.address, r.crossing, block.data, block.crossing);
     if (block.address != r.address) begin
       lroc_report::error($sformatf("register block for address %h, expected %h", block.address,
                                    r.address));
@@ -586,5 +588,6 @@ class lroc_scoreboard;
       if (!model.reg_reads[k].may_drop)
         lroc_report::error($sformatf("register read of %h in crossing %0d never answered",
                                      model.reg_reads[k].address, model.reg_reads[k].crossing));
+    model.lumi.final_check();
   endfunction
 endclass
