@@ -16,6 +16,7 @@ package lroc_tb_pkg;
   `include "lroc_tb_sensor.svh"
   `include "lroc_tb_lane.svh"
   `include "lroc_tb_record.svh"
+  `include "lroc_tb_lumi.svh"
   `include "lroc_tb_model.svh"
   `include "lroc_tb_scoreboard.svh"
   `include "lroc_tb_env.svh"
@@ -25,12 +26,14 @@ package lroc_tb_pkg;
   typedef class lroc_tests_services;
   typedef class lroc_tests_targets;
   typedef class lroc_tests_tree;
+  typedef class lroc_tests_lumi;
   `include "lroc_tb_tests.svh"
   `include "lroc_tb_tests_readout.svh"
   `include "lroc_tb_tests_errors.svh"
   `include "lroc_tb_tests_services.svh"
   `include "lroc_tb_tests_targets.svh"
   `include "lroc_tb_tests_tree.svh"
+  `include "lroc_tb_tests_lumi.svh"
   `include "lroc_tb_selftest.svh"
 
 endpackage

@@ -627,6 +627,7 @@ class lroc_tests;
         if (t == null) t = lroc_tests_services::create(name);
         if (t == null) t = lroc_tests_targets::create(name);
         if (t == null) t = lroc_tests_tree::create(name);
+        if (t == null) t = lroc_tests_lumi::create(name);
         return t;
       end
     endcase
