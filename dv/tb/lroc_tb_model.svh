@@ -841,6 +841,8 @@ class lroc_model;
     tag_counter   = (trig.tag + 1) % 64;
     event_counter = trig.evcnt + 1;
     trig.bcnt     = bunch(trig.t);
+    // headers follow a write to ORBIT at once (section 5.3)
+    if (trig.bcnt < 0) trig.bcnt = lumi.bunch(trig.t);
 
     // slot
     trig.lost = !slot_free_for_release(trig.tag, n);
