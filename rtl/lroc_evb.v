@@ -228,24 +228,27 @@ module lroc_evb #(
   // ---------------------------------------------------------------------------
   // the header carries bits 15:0 of the event count only
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [`LROC_EVCNT_W-1:0] desc_evcnt;
+  wire [    `LROC_EVCNT_W-1:0] desc_evcnt;
   /* verilator lint_on UNUSEDSIGNAL */
-  wire [        REC_W-1:0] header_rec;
-  wire [        REC_W-1:0] trailer_rec;
-  wire                     trunc_flag;
-  wire                     mreset_flag;
+  reg  [`LROC_HEADER_BITS-1:0] header_fields;
+  wire [            REC_W-1:0] header_rec;
+  wire [            REC_W-1:0] trailer_rec;
+  wire                         trunc_flag;
+  wire                         mreset_flag;
 
   assign desc_evcnt = s_ev_desc[`LROC_EVD_EVCNT];
-  assign header_rec = {
-    `LROC_REC_HEADER,
-    desc_evcnt[`LROC_HEADER_EVCNT_W-1:0],
-    s_ev_desc[`LROC_EVD_BCNT],
-    s_ev_desc[`LROC_EVD_TAG],
-    s_ev_desc[`LROC_EVD_WINDOW],
-    s_ev_desc[`LROC_EVD_HFLAGS],
-    cfg_tree_format,
-    {(REC_W - `LROC_HEADER_BITS) {1'b0}}
-  };
+
+  always @* begin
+    header_fields[`LROC_HDR_TYPE]   = `LROC_REC_HEADER;
+    header_fields[`LROC_HDR_EVCNT]  = desc_evcnt[`LROC_HEADER_EVCNT_W-1:0];
+    header_fields[`LROC_HDR_BCNT]   = s_ev_desc[`LROC_EVD_BCNT];
+    header_fields[`LROC_HDR_TAG]    = s_ev_desc[`LROC_EVD_TAG];
+    header_fields[`LROC_HDR_WINDOW] = s_ev_desc[`LROC_EVD_WINDOW];
+    header_fields[`LROC_HDR_FLAGS]  = s_ev_desc[`LROC_EVD_HFLAGS];
+    header_fields[`LROC_HDR_FORMAT] = cfg_tree_format;
+  end
+
+  assign header_rec = {header_fields, {(REC_W - `LROC_HEADER_BITS) {1'b0}}};
 
   assign trunc_flag = (trunc_cnt_reg != {`LROC_TRUNC_CNT_W{1'b0}});
   assign mreset_flag = mreset_reg | s_ev_mreset | s_ev_close;
@@ -571,7 +574,7 @@ module lroc_evb #(
   // keep their order. The route is decided as the header is written and kept
   // with each queued item.
   localparam PAD_W = `LROC_PITEM_REC_W - REC_W;
-  localparam FORMAT_BIT = REC_W - `LROC_HEADER_BITS;
+  localparam FORMAT_BIT = REC_W - `LROC_HEADER_BITS + `LROC_HDR_FORMAT;
   localparam EVENTS_W = 4;
 
   reg                          ev_direct_reg;

@@ -27,7 +27,7 @@ module lroc_evb_tree (
   localparam TOT_W = `LROC_TOT_W;
   localparam TOTS_W = LEAVES * TOT_W;
   localparam REGION_TOTS_W = PIX * TOT_W;
-  localparam HEADER_FORMAT = 6;
+  localparam HEADER_FORMAT = REC_W - `LROC_HEADER_BITS + `LROC_HDR_FORMAT;
 
   integer              o;
 

@@ -47,24 +47,25 @@ module lroc_evb_chk #(
   localparam REC_W = `LROC_PITEM_REC_W;
   localparam integer LAST_START_N = `LROC_BLOCK_W - `LROC_REC_MIN_ROOM;
   localparam [5:0] LAST_START = LAST_START_N[5:0];
-  localparam HEADER_TAG_MSB = REC_W - 1 - 2 - `LROC_HEADER_EVCNT_W - `LROC_BCNT_W;
   localparam TRAILER_TAG_MSB = REC_W - 1 - 4;
 
-  wire                   ev_accept;
-  wire                   pack_header;
-  wire                   header_take;
-  wire                   row_end_push;
-  wire [            7:0] pack_end;
-  wire [`LROC_TAG_W-1:0] header_tag;
-  wire [`LROC_TAG_W-1:0] trailer_tag;
+  wire                         ev_accept;
+  wire                         pack_header;
+  wire                         header_take;
+  wire                         row_end_push;
+  wire [                  7:0] pack_end;
+  wire [`LROC_HEADER_BITS-1:0] header_fields;
+  wire [      `LROC_TAG_W-1:0] header_tag;
+  wire [      `LROC_TAG_W-1:0] trailer_tag;
 
-  assign ev_accept    = s_ev_valid & s_ev_ready;
-  assign pack_header  = pack_accept & pack_is_header;
-  assign header_take  = pack_load & (pack_kind == `LROC_ITEM_HEADER);
-  assign row_end_push = item_valid & (item_data[`LROC_ITEM_KIND] == `LROC_ITEM_ROWEND);
-  assign pack_end     = {2'b00, pack_pos} + {1'b0, pack_len};
-  assign header_tag   = pack_rec[HEADER_TAG_MSB-:`LROC_TAG_W];
-  assign trailer_tag  = pack_rec[TRAILER_TAG_MSB-:`LROC_TAG_W];
+  assign ev_accept     = s_ev_valid & s_ev_ready;
+  assign pack_header   = pack_accept & pack_is_header;
+  assign header_take   = pack_load & (pack_kind == `LROC_ITEM_HEADER);
+  assign row_end_push  = item_valid & (item_data[`LROC_ITEM_KIND] == `LROC_ITEM_ROWEND);
+  assign pack_end      = {2'b00, pack_pos} + {1'b0, pack_len};
+  assign header_fields = pack_rec[REC_W-1-:`LROC_HEADER_BITS];
+  assign header_tag    = header_fields[`LROC_HDR_TAG];
+  assign trailer_tag   = pack_rec[TRAILER_TAG_MSB-:`LROC_TAG_W];
 
   // ---------------------------------------------------------------------------
   // History

@@ -43,12 +43,6 @@ module lroc_evb_tree_chk (
   localparam BODY_W = `LROC_PITEM_REC_W;
   localparam BALANCE_W = 6;
 
-  // header fields in the builder record and in the packer record
-  localparam ITEM_FORMAT = 6;
-  localparam ITEM_WINDOW_LSB = 13;
-  localparam BODY_FORMAT = ITEM_FORMAT + BODY_W - ITEM_REC_W;
-  localparam BODY_WINDOW_LSB = ITEM_WINDOW_LSB + BODY_W - ITEM_REC_W;
-
   function automatic [2:0] region_count(input [LEAVES-1:0] leaves);
     integer r;
     region_count = 3'd0;
@@ -95,6 +89,13 @@ module lroc_evb_tree_chk (
   assign out_len     = m_item_data[`LROC_PITEM_LEN];
   assign out_body    = m_item_data[`LROC_PITEM_REC];
   assign out_take    = m_item_valid & m_item_ready;
+
+  // headers in the builder record and in the packer record
+  wire [`LROC_HEADER_BITS-1:0] in_header;
+  wire [`LROC_HEADER_BITS-1:0] out_header;
+
+  assign in_header  = s_item_data[ITEM_REC_W-1-:`LROC_HEADER_BITS];
+  assign out_header = out_body[BODY_W-1-:`LROC_HEADER_BITS];
 
   // ---------------------------------------------------------------------------
   // Check enable
@@ -290,7 +291,7 @@ module lroc_evb_tree_chk (
     end else begin
       if (in_take) begin
         case (in_kind)
-          `LROC_ITEM_HEADER: tree_in <= s_item_data[ITEM_FORMAT];
+          `LROC_ITEM_HEADER: tree_in <= in_header[`LROC_HDR_FORMAT];
           `LROC_ITEM_HIT: in_hits <= in_hits + 1;
           `LROC_ITEM_TRAILER: begin
             queue[trailer_in%QUEUE] <= in_hits;
@@ -303,8 +304,8 @@ module lroc_evb_tree_chk (
       if (out_take) begin
         case (out_kind)
           `LROC_ITEM_HEADER: begin
-            tree_out <= out_body[BODY_FORMAT];
-            wide_out <= (out_body[BODY_WINDOW_LSB+:2] != 2'd0);
+            tree_out <= out_header[`LROC_HDR_FORMAT];
+            wide_out <= (out_header[`LROC_HDR_WINDOW] != 2'd0);
           end
           `LROC_ITEM_HIT: out_hits <= out_hits + 1;
           `LROC_ITEM_TRAILER: trailer_out <= trailer_out + 1;
