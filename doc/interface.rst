@@ -829,9 +829,10 @@ Every region hit that a region forms (section 8.1) is counted once, whether the 
 loses it to overflow, and also when it is lost in the crossing of a stamp reload (section 8.3).
 Injected hits are counted like any other. A hit that no region forms is not counted. These are the
 hits of masked pixels and masked core columns, the hits of regions whose stamps are not valid
-(section 3.2), and the hits that a matrix reset keeps the regions from forming, which are those of a
-run of crossings that ends with crossing ``E - 1``. They are exactly the hits that are neither stored
-nor counted as a region loss.
+(section 3.2), and the hits that a matrix reset keeps the regions from forming. When ``rst_bx_n``
+falls in crossing ``m`` (after the edge that starts ``m``, up to the edge that ends it), these are the
+hits of crossings ``m - 1`` to ``E - 1``, with ``E`` as in section 3.2. They are exactly the hits that
+are neither stored nor counted as a region loss.
 
 A region hit of crossing ``h`` (its discriminator rises in crossing ``h``) is counted in bin
 ``bcnt(h)``, the bunch count of crossing ``h`` (section 5.3). This is the bunch count in the header of
