@@ -11,6 +11,7 @@ build=${2:-build}
 parallel=${NPROC:-$(nproc)}
 test_limit=${TEST_TIMEOUT:-900}
 build_limit=${BUILD_TIMEOUT:-1800}
+file_limit=${FILE_TIMEOUT:-300}
 fail_re="TEST FAILED|%Error|%Fatal${SIM_FAIL_RE:+|$SIM_FAIL_RE}"
 out=$build/test
 start=$SECONDS
@@ -21,10 +22,12 @@ start=$SECONDS
 # Peak resident memory in MB of each kind of job, the largest that the runner
 # measured in the suite (build/test/times.txt) with about a tenth added. No
 # full-matrix simulator run is listed now, and the value for one is the 4 GB
-# seen before. A job starts only while its peak and those of the running jobs
-# fit in nine tenths of the machine's memory.
+# seen before. A compile job takes one split file, and its value is about twice
+# the largest peak measured (504 MB, trigger table bench), because the largest
+# files of the two-column model were not measured. A job starts only while its
+# peak and those of the running jobs fit in nine tenths of the machine's memory.
 mem_verilate=1400         # one verilation, core column unit bench 1,248
-mem_compile=4000          # one C++ compile job, core column bench as one file 3,697
+mem_compile=1000          # one C++ compile job, trigger table bench 504
 mem_verilator=200         # one Verilator run, target_trailer 161
 mem_sim=1800              # one simulator run on two core columns, 1,641
 mem_sim_matrix=4096       # one simulator run on the full matrix
@@ -113,6 +116,14 @@ export -f peak
 # -----------------------------------------------------------------------------
 # Verilator builds, one per distinct top, file list and build arguments
 # -----------------------------------------------------------------------------
+# Verilator splits the C++ into files of about this many statements and its
+# functions at this many, whatever the number of slots, so that no one file
+# takes minutes to compile. Its grouping of files is turned off, because with
+# -j 1 it joins all of them into one.
+split_statements=20000
+split_function=3000
+export split_statements split_function file_limit
+
 # Verilator's hierarchical makefile gives each block's verilation as one rule
 # with two targets, so a parallel make can verilate a block twice at once into
 # one folder and archive its library half-written. The blocks are verilated by
@@ -123,9 +134,10 @@ export -f peak
 # list NAME.BLOCK.f, where it exists, is added to the verilation of BLOCK alone,
 # and the block and the top are verilated again.
 verilate_steps() {
-  local dir=$1 top=$2 groups=$3 flist=$4 args block extra
-  shift 4
-  verilator --cc --exe --main --timing --assert -O2 -j 1 --output-groups "$groups" --quiet \
+  local dir=$1 top=$2 flist=$3 args block extra
+  shift 3
+  verilator --cc --exe --main --timing --assert -O2 -j 1 --quiet --output-groups 0 \
+    --output-split "$split_statements" --output-split-cfuncs "$split_function" \
     --x-assign unique --x-initial unique --top-module "$top" --Mdir "$dir" -f "$flist" "$@" ||
     return
   [[ -f $dir/V${top}_hier.mk ]] || return 0
@@ -137,21 +149,45 @@ verilate_steps() {
   make -C "$dir" -f "V${top}_hier.mk" -s --no-print-directory hier_verilation
 }
 
+# Every compiler process runs under a CPU-time limit of its own, and its times
+# go to objects.txt. The code that runs once (the Slow files) is compiled at
+# -O0, unless the build column sets OPT_SLOW.
 compile_steps() {
-  local dir=$1 top=$2 jobs=$3
+  local dir=$1 top=$2 jobs=$3 files
   shift 3
+  files=$(cd "$dir" && pwd)/objects.txt
+  local wrap="ulimit -c 0; ulimit -t $file_limit; /usr/bin/time -a -o $files -f '%e %U %S %C'"
   if [[ -f $dir/V${top}_hier.mk ]]; then
-    make -C "$dir" -f "V${top}_hier.mk" -s --no-print-directory -j "$jobs" "$@" hier_build
+    make -C "$dir" -f "V${top}_hier.mk" -s --no-print-directory -j "$jobs" \
+      OPT_SLOW=-O0 OBJCACHE="$wrap" "$@" hier_build
   else
-    make -C "$dir" -f "V${top}.mk" -s --no-print-directory -j "$jobs" "$@"
+    make -C "$dir" -f "V${top}.mk" -s --no-print-directory -j "$jobs" \
+      OPT_SLOW=-O0 OBJCACHE="$wrap" "$@"
   fi
 }
 export -f verilate_steps compile_steps
 
-# Both steps share the build's time limit, which leaves out the time that the
-# compile waits for its slots.
+# Wall and CPU seconds of each compiled file (object or header), from
+# objects.txt, longest first
+compiled_files() {
+  [[ -f $1/objects.txt ]] || return 0
+  awk '/^[0-9.]+ [0-9.]+ [0-9.]+ / {
+         name = ""
+         for (i = 4; i <= NF; i++) {
+           if ($(i - 1) == "-o") name = $i
+           else if (name == "" && $i ~ /\.cpp$/) name = $i
+         }
+         sub(/.*\//, "", name)
+         printf "%.1f %.1f %s\n", $1, $2 + $3, name
+       }' "$1/objects.txt" | sort -k2,2nr
+}
+
+# Each step has the build limit to itself. It is stopped when its wall time
+# reaches the limit, and fails when its CPU time exceeds it, so a compile on
+# several slots is held to the time it would take on one. Neither counts the
+# time that a step waits for its slots.
 build_step() {
-  local step=$1 dir=$2 jobs=$3 top=$4 flist=$5 rc=0 left=$build_limit t0=$SECONDS
+  local step=$1 dir=$2 jobs=$3 top=$4 flist=$5 rc=0 t0=$SECONDS cpu
   local argument options=() variables=()
   shift 5
   # make variables of the C++ compile (NAME=VALUE) and Verilator options
@@ -162,32 +198,36 @@ build_step() {
       options+=("$argument")
     fi
   done
-  [[ $step == verilate ]] || left=$((build_limit - $(cat "$dir/verilate_wall")))
-  if ((left <= 0)); then
-    rc=124
-  elif [[ $step == verilate ]]; then
+  if [[ $step == verilate ]]; then
     local coverage=()
     [[ -z ${covered[$dir]:-} ]] || coverage=(--coverage-line --coverage-user)
-    peak "$dir/peak_$step" timeout --kill-after=10 "$left" \
+    peak "$dir/peak_$step" timeout --kill-after=10 "$build_limit" \
       bash -c 'verilate_steps "$@"' build "$dir" "$top" \
-      "$compile_jobs" "$flist" rtl/lint_waivers.vlt "${coverage[@]}" "${options[@]}" \
+      "$flist" rtl/lint_waivers.vlt "${coverage[@]}" "${options[@]}" \
       >> "$dir/build.log" 2>&1 || rc=$?
   else
-    peak "$dir/peak_$step" timeout --kill-after=10 "$left" \
+    rm -f "$dir/objects.txt"
+    peak "$dir/peak_$step" timeout --kill-after=10 "$build_limit" \
       bash -c 'compile_steps "$@"' build "$dir" "$top" \
       "$jobs" "${variables[@]}" >> "$dir/build.log" 2>&1 || rc=$?
   fi
   cpu_seconds "$dir/cpu_$step"
   echo "$((SECONDS - t0))" > "$dir/${step}_wall"
+  cpu=$(cat "$dir/cpu_$step")
   if ((rc == 124 || rc == 137)); then
-    echo "build stopped after $build_limit s" >> "$dir/build.log"
+    echo "build stopped: $step ran $build_limit s" >> "$dir/build.log"
+  elif [[ $step == compile ]] && compiled_files "$dir" | awk -v limit="$file_limit" \
+      '$2 >= limit - 1 {print "build stopped: " $3 " compiled " limit " s of CPU"; found = 1}
+       END {exit !found}' >> "$dir/build.log"; then
+    :
+  elif ((rc == 0)) && awk -v cpu="$cpu" -v limit="$build_limit" 'BEGIN {exit !(cpu > limit)}'; then
+    echo "build stopped: $step took $cpu s of CPU, over its $build_limit s" >> "$dir/build.log"
   elif ((rc == 0)); then
     touch "$dir/$step.ok"
   fi
 }
 
-# A build takes one slot to verilate and up to this many to compile, its C++
-# split into as many files.
+# A build takes one slot to verilate and up to this many to compile.
 compile_jobs=$(((parallel + 3) / 4))
 
 # -----------------------------------------------------------------------------
@@ -292,7 +332,7 @@ fits() {
 for dir in "${!builds[@]}"; do
   mkdir -p "$dir"
   rm -f "$dir"/{ok,verilate.ok,compile.ok,cpu_verilate,cpu_compile,verilate_wall,compile_wall}
-  rm -f "$dir"/{wall,build.log}
+  rm -f "$dir"/{wall,build.log,objects.txt}
 done
 mapfile -t verilate_queue < <(for dir in "${!builds[@]}"; do
   total=0
@@ -352,21 +392,31 @@ fi
 # -----------------------------------------------------------------------------
 # Wall and CPU seconds and peak memory of every build and run, for adding up
 # the suite's cost and setting the memory rule. A build gives the peaks of its
-# verilation and of one compile job.
+# verilation and of one compile job, the CPU seconds of each step, and its
+# longest compiled file.
 {
-  printf '%-6s %-40s %7s %7s %9s\n' kind name wall_s cpu_s peak_mb
+  printf '%-6s %-40s %7s %7s %11s %10s %9s %6s %s\n' kind name wall_s cpu_s peak_mb \
+    verilate_s compile_s file_s file
   for dir in "${!builds[@]}"; do
-    printf '%-6s %-40s %7s %7s %9s\n' build "${dir##*/}" "$(cat "$dir/wall")" \
+    file_cpu= file_name=
+    read -r _ file_cpu file_name < <(compiled_files "$dir" | head -n 1) || true
+    printf '%-6s %-40s %7s %7s %11s %10s %9s %6s %s\n' build "${dir##*/}" "$(cat "$dir/wall")" \
       "$(cat "$dir"/cpu_* | awk '{sum += $1} END {print sum}')" \
-      "$(peak_mb "$dir/peak_verilate.kb")/$(peak_mb "$dir/peak_compile.kb")"
+      "$(peak_mb "$dir/peak_verilate.kb")/$(peak_mb "$dir/peak_compile.kb")" \
+      "$(cat "$dir/cpu_verilate" 2> /dev/null || echo -)" \
+      "$(cat "$dir/cpu_compile" 2> /dev/null || echo -)" "${file_cpu:--}" "${file_name:--}"
   done
   for ((i = 0; i < count; i++)); do
-    printf '%-6s %-40s %7s %7s %9s\n' test "${names[i]}" "$(cat "$out/time/${names[i]}.wall")" \
+    printf '%-6s %-40s %7s %7s %11s\n' test "${names[i]}" "$(cat "$out/time/${names[i]}.wall")" \
       "$(cat "$out/time/${names[i]}.cpu")" "$(peak_mb "$out/time/${names[i]}.peak.kb")"
   done
 } > "$out/times.txt"
 build_time=$(awk '$1 == "build" && $3 > max {max = $3} END {print max + 0}' "$out/times.txt")
 build_cpu=$(awk '$1 == "build" {sum += $4} END {printf "%.0f", sum}' "$out/times.txt")
+step_cpu=$(awk '$1 == "build" {for (i = 6; i <= 7; i++) if ($i + 0 > max) max = $i + 0}
+                END {printf "%.0f", max}' "$out/times.txt")
+file_cpu=$(awk '$1 == "build" && $8 + 0 > max {max = $8 + 0} END {printf "%.0f", max}' \
+  "$out/times.txt")
 test_cpu=$(awk '$1 == "test" {sum += $4} END {printf "%.0f", sum}' "$out/times.txt")
 
 # -----------------------------------------------------------------------------
@@ -387,7 +437,8 @@ for ((i = 0; i < count; i++)); do
   printf '%-36s %s\n' "${names[i]}" "$result"
 done
 
-echo "test: ${#builds[@]} builds (longest $build_time s, $build_cpu s CPU in all)," \
+echo "test: ${#builds[@]} builds (longest $build_time s, $build_cpu s CPU in all, longest step" \
+  "$step_cpu s of CPU against $build_limit s, longest file $file_cpu s against $file_limit s)," \
   "$count tests in $((SECONDS - start)) s ($test_cpu s CPU), $parallel slots," \
   "times in $out/times.txt, logs in $out/log"
 ((known_failing == 0)) || echo "known issues: $known_failing failing"
