@@ -182,10 +182,11 @@ compiled_files() {
        }' "$1/objects.txt" | sort -k2,2nr
 }
 
-# Each step has the build limit to itself. It is stopped when its wall time
-# reaches the limit, and fails when its CPU time exceeds it, so a compile on
-# several slots is held to the time it would take on one. Neither counts the
-# time that a step waits for its slots.
+# Each step has the build limit to itself, on its CPU time, so a compile on
+# several slots is held to the time it would take on one, and neither the time
+# that a step waits for its slots nor the load of other work counts. Its wall
+# time is stopped only at twice the limit, against a hang, because on a loaded
+# machine three wall seconds passed for each CPU second of a compile.
 build_step() {
   local step=$1 dir=$2 jobs=$3 top=$4 flist=$5 rc=0 t0=$SECONDS cpu
   local argument options=() variables=()
@@ -201,13 +202,13 @@ build_step() {
   if [[ $step == verilate ]]; then
     local coverage=()
     [[ -z ${covered[$dir]:-} ]] || coverage=(--coverage-line --coverage-user)
-    peak "$dir/peak_$step" timeout --kill-after=10 "$build_limit" \
+    peak "$dir/peak_$step" timeout --kill-after=10 "$((2 * build_limit))" \
       bash -c 'verilate_steps "$@"' build "$dir" "$top" \
       "$flist" rtl/lint_waivers.vlt "${coverage[@]}" "${options[@]}" \
       >> "$dir/build.log" 2>&1 || rc=$?
   else
     rm -f "$dir/objects.txt"
-    peak "$dir/peak_$step" timeout --kill-after=10 "$build_limit" \
+    peak "$dir/peak_$step" timeout --kill-after=10 "$((2 * build_limit))" \
       bash -c 'compile_steps "$@"' build "$dir" "$top" \
       "$jobs" "${variables[@]}" >> "$dir/build.log" 2>&1 || rc=$?
   fi
@@ -215,7 +216,7 @@ build_step() {
   echo "$((SECONDS - t0))" > "$dir/${step}_wall"
   cpu=$(cat "$dir/cpu_$step")
   if ((rc == 124 || rc == 137)); then
-    echo "build stopped: $step ran $build_limit s" >> "$dir/build.log"
+    echo "build stopped: $step ran $((2 * build_limit)) s" >> "$dir/build.log"
   elif [[ $step == compile ]] && compiled_files "$dir" | awk -v limit="$file_limit" \
       '$2 >= limit - 1 {print "build stopped: " $3 " compiled " limit " s of CPU"; found = 1}
        END {exit !found}' >> "$dir/build.log"; then
