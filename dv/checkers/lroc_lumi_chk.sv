@@ -39,6 +39,29 @@ module lroc_lumi_chk #(
     input wire [  `LROC_LUMI_WORD_W-1:0] ram_wdata_1,
     input wire [  `LROC_LUMI_WORD_W-1:0] ram_rdata_0,
     input wire [  `LROC_LUMI_WORD_W-1:0] ram_rdata_1
+`ifdef FORMAL
+    ,
+    input wire [                    1:0] fifo_level,
+    input wire                           fifo_wr,
+    input wire                           fifo_rd,
+    input wire                           enabled,
+    input wire                           counting,
+    input wire                           waiting,
+    input wire                           reader_busy,
+    input wire [       `LROC_BCNT_W-1:0] high,
+    input wire [                 AW-1:0] sweep_addr_0,
+    input wire [                 AW-1:0] sweep_addr_1,
+    input wire [  `LROC_LUMI_WORD_W-1:0] mem_0         [0:(1<<AW)-1],
+    input wire [  `LROC_LUMI_WORD_W-1:0] mem_1         [0:(1<<AW)-1],
+    input wire [                 AW-1:0] read_word,
+    input wire [                 AW-1:0] read_pending_word,
+    input wire                           read_pending,
+    input wire                           read_all,
+    input wire [      `LROC_BLOCK_W-1:0] read_header,
+    input wire [                 AW-1:0] read_last,
+    input wire                           header_due,
+    input wire [        `LROC_BLOCK_W:0] fifo_mem      [0:1]
+`endif
 );
 
   localparam HITS_W = `LROC_MATRIX_HITS_W;
@@ -48,6 +71,7 @@ module lroc_lumi_chk #(
   localparam INDEX_W = `LROC_LUMI_AW;
   localparam BINS_W = `LROC_LH_BINS_W;
   localparam BIN_INDEX_W = AW + 1;
+  localparam ENTRY_W = `LROC_BLOCK_W + 1;
   localparam BINS = 2 << AW;
   localparam [BIN_W-1:0] BIN_MAX = {BIN_W{1'b1}};
   localparam [BIN_W-1:0] BIN_ZERO = {BIN_W{1'b0}};
@@ -270,9 +294,6 @@ module lroc_lumi_chk #(
        (m_blk_data[39:38] == 2'd0));
   assign seq_ok = (!head_take || !seq_open_reg) &&
       (!data_take || (seq_open_reg && (blk_word == seq_next_reg)));
-  assign range_ok = !data_take ||
-      (((even_index < seq_bins_reg) || (blk_even == BIN_ZERO)) &&
-       ((odd_index < seq_bins_reg) || (blk_odd == BIN_ZERO)));
 
   always @(posedge clk_per) begin
     if (rst_per) begin
@@ -331,6 +352,9 @@ module lroc_lumi_chk #(
       (out_known_reg && (blk_bin == out_value_reg));
   assign start_zero_ok = !nibble_start ||
       (known_reg[start_bank] && (model_reg[start_bank] == BIN_ZERO));
+  assign range_ok = !(data_take && (blk_word == {{(INDEX_W - AW) {1'b0}}, track[AW:1]}) &&
+                      ({{(BINS_W - BIN_INDEX_W) {1'b0}}, track} >= seq_bins_reg)) ||
+      (blk_bin == BIN_ZERO);
   assign read_known_ok = (!(other_read[0] && (ram_addr[0] == track[AW:1])) || known_reg[0]) &&
       (!(other_read[1] && (ram_addr[1] == track[AW:1])) || known_reg[1]);
 
@@ -361,6 +385,131 @@ module lroc_lumi_chk #(
       end
     end
   end
+
+  // ---------------------------------------------------------------------------
+  // Helpers of the bin proof
+  // ---------------------------------------------------------------------------
+  // The tracked bin matches the bank while known. A bank being swept is zero
+  // below the sweep address. The readout bank is zero when idle, and while it
+  // is read out above the header's bin count and in every word already read
+  // and cleared. The accumulating bank is zero above the highest bunch count
+  // of the nibble, and wholly zero while the first nibble waits. A block of
+  // the tracked word in the block FIFO carries the value taken at its read.
+  wire [   AW-1:0] track_word;
+  wire [BIN_W-1:0] mem_bin       [0:1];
+  wire [BIN_W-1:0] rdata_bin;
+  wire [BINS_W-1:0] read_bins;
+  wire             read_done;
+  wire             read_zero;
+  wire             read_bank;
+  wire             fifo_valid    [0:1];
+  wire [BIN_W-1:0] fifo_bin      [0:1];
+  wire             fifo_ok       [0:1];
+  wire             h_mem_ok;
+  wire             h_sweep_ok;
+  wire             h_read_ok;
+  wire             h_acc_ok;
+  wire             h_out_ok;
+  wire             h_head_ok;
+  wire             h_seq_ok;
+  wire [ ENTRY_W-1:0] entry_0;
+  wire [ ENTRY_W-1:0] entry_1;
+  wire             entry_data_0;
+  wire             entry_data_1;
+  wire             entry_head_0;
+  wire             entry_head_1;
+  wire             head_wait;
+  wire [   AW-1:0] first_word;
+  wire [   AW-1:0] word_after_0;
+  wire [   AW-1:0] word_after_1;
+  wire [   AW-1:0] word_after_pend;
+  wire             entry_ok_0;
+  wire             entry_ok_1;
+
+  assign track_word = track[AW:1];
+  assign mem_bin[0] = track[0] ? mem_0[track_word][`LROC_LUMI_BIN_ODD] :
+                                 mem_0[track_word][`LROC_LUMI_BIN_EVEN];
+  assign mem_bin[1] = track[0] ? mem_1[track_word][`LROC_LUMI_BIN_ODD] :
+                                 mem_1[track_word][`LROC_LUMI_BIN_EVEN];
+  assign read_bank = ~acc_bank;
+  assign rdata_bin = track[0] ? ram_rdata[read_bank][`LROC_LUMI_BIN_ODD] :
+                                ram_rdata[read_bank][`LROC_LUMI_BIN_EVEN];
+  assign read_bins = read_header[`LROC_LH_BINS];
+  assign read_done = (track_word <= read_last) && (read_all || (track_word < read_word));
+  assign read_zero = ({{(BINS_W - BIN_INDEX_W) {1'b0}}, track} >= read_bins) ||
+      (read_done && !(read_pending && (read_pending_word == track_word)));
+
+  assign fifo_valid[0] = (fifo_level == 2'd2) || ((fifo_level == 2'd1) && !fifo_rd);
+  assign fifo_valid[1] = (fifo_level == 2'd2) || ((fifo_level == 2'd1) && fifo_rd);
+  assign fifo_bin[0] = track[0] ? fifo_mem[0][`LROC_LD_BIN_ODD] : fifo_mem[0][`LROC_LD_BIN_EVEN];
+  assign fifo_bin[1] = track[0] ? fifo_mem[1][`LROC_LD_BIN_ODD] : fifo_mem[1][`LROC_LD_BIN_EVEN];
+  assign fifo_ok[0] = !(fifo_valid[0] && (fifo_mem[0][63:56] == `LROC_BT_LUMI_DATA) &&
+                        (fifo_mem[0][`LROC_LD_WORD] == {{(INDEX_W - AW) {1'b0}}, track_word})) ||
+      (out_known_reg && (fifo_bin[0] == out_value_reg));
+  assign fifo_ok[1] = !(fifo_valid[1] && (fifo_mem[1][63:56] == `LROC_BT_LUMI_DATA) &&
+                        (fifo_mem[1][`LROC_LD_WORD] == {{(INDEX_W - AW) {1'b0}}, track_word})) ||
+      (out_known_reg && (fifo_bin[1] == out_value_reg));
+
+  assign h_mem_ok = (!known_reg[0] || (mem_bin[0] == model_reg[0])) &&
+      (!known_reg[1] || (mem_bin[1] == model_reg[1]));
+  assign h_sweep_ok =
+      (!sweep_busy[0] || (track_word >= sweep_addr_0) || (known_reg[0] && (model_reg[0] == BIN_ZERO))) &&
+      (!sweep_busy[1] || (track_word >= sweep_addr_1) || (known_reg[1] && (model_reg[1] == BIN_ZERO)));
+  assign h_read_ok = sweep_busy[read_bank] || (known_reg[read_bank] &&
+      ((reader_busy && !read_zero) || (model_reg[read_bank] == BIN_ZERO)));
+  assign h_acc_ok =
+      (!counting || (known_reg[acc_bank] &&
+                     (({{(BCNT_W - BIN_INDEX_W) {1'b0}}, track} <= high) ||
+                      (model_reg[acc_bank] == BIN_ZERO)))) &&
+      (!waiting || sweep_busy[acc_bank] ||
+       (known_reg[acc_bank] && (model_reg[acc_bank] == BIN_ZERO)));
+  assign h_out_ok = fifo_ok[0] && fifo_ok[1] &&
+      (!(read_pending && (read_pending_word == track_word)) ||
+       (out_known_reg && (rdata_bin == out_value_reg))) &&
+      (!(reader_busy && out_known_reg && read_done &&
+         ({{(BINS_W - BIN_INDEX_W) {1'b0}}, track} >= read_bins)) ||
+       (out_value_reg == BIN_ZERO)) &&
+      (!seq_open_reg || (reader_busy && (seq_bins_reg == read_bins)));
+  // Blocks still to be handed over, oldest first: the header when it is
+  // due, the FIFO entries and the data of a read in flight. Their words
+  // follow on from the next word that the checker expects.
+  assign entry_0 = fifo_mem[fifo_rd];
+  assign entry_1 = fifo_mem[~fifo_rd];
+  assign entry_head_0 = (fifo_level != 2'd0) && (entry_0[63:56] == `LROC_BT_LUMI_HEADER);
+  assign entry_head_1 = (fifo_level == 2'd2) && (entry_1[63:56] == `LROC_BT_LUMI_HEADER);
+  assign entry_data_0 = (fifo_level != 2'd0) && (entry_0[63:56] == `LROC_BT_LUMI_DATA);
+  assign entry_data_1 = (fifo_level == 2'd2) && (entry_1[63:56] == `LROC_BT_LUMI_DATA);
+  assign head_wait = header_due || entry_head_0;
+  assign first_word = head_wait ? {AW{1'b0}} : seq_next_reg[AW-1:0];
+  assign word_after_0 = first_word + {{(AW - 1) {1'b0}}, entry_data_0};
+  assign word_after_1 = word_after_0 + {{(AW - 1) {1'b0}}, entry_data_1};
+  assign word_after_pend = word_after_1 + {{(AW - 1) {1'b0}}, read_pending};
+  assign entry_ok_0 = (fifo_level == 2'd0) || entry_head_0 && (entry_0 == {1'b0, read_header}) ||
+      entry_data_0 && (entry_0[55:51] == 5'd0) && (entry_0[39:38] == 2'd0) &&
+      ((entry_0[`LROC_LD_WORD] == {{(INDEX_W - AW) {1'b0}}, first_word}) &&
+       (entry_0[ENTRY_W-1] == (first_word == read_last)));
+  assign entry_ok_1 = (fifo_level != 2'd2) || entry_data_1 && (entry_1[55:51] == 5'd0) &&
+      (entry_1[39:38] == 2'd0) &&
+      ((entry_1[`LROC_LD_WORD] == {{(INDEX_W - AW) {1'b0}}, word_after_0}) &&
+       (entry_1[ENTRY_W-1] == (word_after_0 == read_last)));
+  assign h_seq_ok = reader_busy ?
+      (!entry_head_1 && (!entry_head_0 || !entry_0[ENTRY_W-1]) &&
+       (!header_due || ((fifo_level == 2'd0) && !read_pending && (read_word == {AW{1'b0}}) &&
+                        !read_all)) &&
+       (seq_open_reg == !head_wait) && (!seq_open_reg || (seq_last_reg == {{(INDEX_W - AW) {1'b0}}, read_last})) &&
+       (seq_next_reg == {{(INDEX_W - AW) {1'b0}}, seq_next_reg[AW-1:0]}) &&
+       entry_ok_0 && entry_ok_1 &&
+       (!read_pending || (read_pending_word == word_after_1)) &&
+       (first_word <= read_last) &&
+       (read_all ? ((entry_data_0 || entry_data_1 || read_pending) && (word_after_pend - 1'b1 == read_last)) :
+                   ((read_word == word_after_pend) && (read_word <= read_last) &&
+                    !(entry_data_0 && entry_0[ENTRY_W-1]) && !(entry_data_1 && entry_1[ENTRY_W-1]) &&
+                    !(read_pending && (read_pending_word == read_last))))) :
+      ((fifo_level == 2'd0) && !read_pending && !header_due && !seq_open_reg);
+  assign h_head_ok = (high < BINS) && (!reader_busy ||
+      ((read_bins != {BINS_W{1'b0}}) && (read_bins <= BINS) && (read_header[63:56] == `LROC_BT_LUMI_HEADER) &&
+       (read_header[7:4] == 4'd0) &&
+       ({{(BINS_W - AW) {1'b0}}, read_last} == ((read_bins - 1'b1) >> 1))));
 `else
   bit [BIN_W-1:0] model     [2][BINS];
   bit             known     [2][BINS];
@@ -424,6 +573,9 @@ module lroc_lumi_chk #(
       (out_known[2*int'(blk_word)] && out_known[2*int'(blk_word)+1] &&
        (blk_even == out_value[2*int'(blk_word)]) && (blk_odd == out_value[2*int'(blk_word)+1]));
   assign start_zero_ok = !start_bad;
+  assign range_ok = !data_take ||
+      (((even_index < seq_bins_reg) || (blk_even == BIN_ZERO)) &&
+       ((odd_index < seq_bins_reg) || (blk_odd == BIN_ZERO)));
   assign read_known_ok =
       (!other_read[0] || (known[0][even_at[0]] && known[0][even_at[0]+1])) &&
       (!other_read[1] || (known[1][even_at[1]] && known[1][even_at[1]+1]));
@@ -441,6 +593,17 @@ module lroc_lumi_chk #(
     assume (track < BINS);
     if (!check_off) begin
       f_lumi_blk_hold : assert (blk_hold_ok);
+      f_lumi_state : assert (!(counting && waiting) && (!(counting || waiting) || enabled) &&
+                             (!counting || !sweep_busy[acc_bank]) &&
+                             (!reader_busy || !sweep_busy[~acc_bank]));
+      f_lumi_h_mem : assert (h_mem_ok);
+      f_lumi_h_sweep : assert (h_sweep_ok);
+      f_lumi_h_read : assert (h_read_ok);
+      f_lumi_h_acc : assert (h_acc_ok);
+      f_lumi_h_out : assert (h_out_ok);
+      f_lumi_h_head : assert (h_head_ok);
+      f_lumi_h_seq : assert (h_seq_ok);
+      f_lumi_fifo : assert ((fifo_level <= 2'd2) && ((fifo_level == 2'd1) == (fifo_wr != fifo_rd)));
       f_lumi_blk_form : assert (blk_form_ok);
       f_lumi_seq : assert (seq_ok);
       f_lumi_range : assert (range_ok);
@@ -646,4 +809,27 @@ bind lroc_lumi lroc_lumi_chk #(
     .ram_wdata_1(g_bank[1].ram_wdata),
     .ram_rdata_0(ram_rdata[0]),
     .ram_rdata_1(ram_rdata[1])
+`ifdef FORMAL
+    ,
+    .fifo_level (u_read.u_fifo.level_reg),
+    .fifo_wr    (u_read.u_fifo.wr_addr_reg),
+    .fifo_rd    (u_read.u_fifo.rd_addr_reg),
+    .enabled    (enabled_reg),
+    .counting   (counting_reg),
+    .waiting    (waiting_reg),
+    .reader_busy(reader_busy),
+    .high             (high_reg),
+    .sweep_addr_0     (g_bank[0].sweep_addr_reg),
+    .sweep_addr_1     (g_bank[1].sweep_addr_reg),
+    .mem_0            (g_bank[0].u_ram.g_flops.mem_reg),
+    .mem_1            (g_bank[1].u_ram.g_flops.mem_reg),
+    .read_word        (u_read.word_reg),
+    .read_pending_word(u_read.read_word_reg),
+    .read_pending     (u_read.read_pending_reg),
+    .read_all         (u_read.issued_all_reg),
+    .read_header      (u_read.header_reg),
+    .read_last        (u_read.last_word_reg),
+    .header_due       (u_read.header_due_reg),
+    .fifo_mem         (u_read.u_fifo.u_ram.mem_reg)
+`endif
 );
