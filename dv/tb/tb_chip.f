@@ -18,3 +18,4 @@ dv/checkers/lroc_evb_tree_chk.sv
 dv/checkers/lroc_lane_chk.sv
 dv/checkers/lroc_stripe_chk.sv
 dv/checkers/lroc_eoc_chk.sv
+dv/checkers/lroc_lumi_chk.sv
