@@ -11,6 +11,9 @@ rtl/lib/lroc_ram_sp.v
 rtl/lroc_lumi_read.v
 rtl/lroc_lumi.v
 
+// checker
+dv/checkers/lroc_lumi_chk.sv
+
 // testbench
 +incdir+dv/unit/lumi
 dv/unit/lumi/lroc_lumi_model.sv
