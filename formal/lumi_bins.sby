@@ -3,7 +3,7 @@
 # =============================================================================
 [options]
 mode prove
-depth 10
+depth 8
 
 [engines]
 smtbmc bitwuzla
