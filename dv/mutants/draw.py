@@ -331,7 +331,7 @@ def lint(root, unit, lines, log):
     write(root, unit, lines)
     module = re.search(r"^\s*module\s+(\w+)", "\n".join(lines), re.M).group(1)
     command = ["verilator", "--lint-only", "--quiet", "-Irtl", "-y", "rtl", "-y", "rtl/lib",
-               "--top-module", module, "rtl/lint_waivers.vlt", unit]
+               "-y", "dv/models", "--top-module", module, "rtl/lint_waivers.vlt", unit]
     result = subprocess.run(command, cwd=root, capture_output=True, text=True)
     log.write("$ %s\n%s%s" % (" ".join(command), result.stdout, result.stderr))
     log.flush()
@@ -400,6 +400,7 @@ def main():
     work = os.path.abspath(os.path.join(args.build, "draw"))
     shutil.rmtree(work, ignore_errors=True)
     shutil.copytree("rtl", os.path.join(work, "rtl"))
+    shutil.copytree("dv/models", os.path.join(work, "dv", "models"))
     log = open(os.path.join(work, "lint.log"), "w")
     clean = set()
     number = max([int(row[0][1:]) for row in rows] + [0])
