@@ -16,8 +16,8 @@ prep -top lroc_lumi
 cutpoint t:$mem_v2 r:MEMID=*g_bank* %i
 
 # this proof's assertions, with the block FIFO and the unit state as helpers
-select -set keep c:*f_lumi_bank_one c:*f_lumi_port_owner c:*f_lumi_rmw_read c:*f_lumi_rmw_write c:*f_lumi_clear_zero c:*f_lumi_read_clear c:*f_lumi_blk_hold c:*f_lumi_blk_reset c:*f_lumi_fifo c:*f_lumi_state %u %u %u %u %u %u %u %u %u
-select -assert-count 10 @keep
+select -set keep c:*f_lumi_bank_one c:*f_lumi_port_owner c:*f_lumi_rmw_count c:*f_lumi_rmw_read c:*f_lumi_rmw_write c:*f_lumi_clear_zero c:*f_lumi_read_clear c:*f_lumi_blk_hold c:*f_lumi_blk_reset c:*f_lumi_fifo c:*f_lumi_state %u %u %u %u %u %u %u %u %u %u
+select -assert-count 11 @keep
 chformal -assert -remove t:$check t:$assert %u @keep %d
 
 [files]

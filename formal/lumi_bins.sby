@@ -14,8 +14,8 @@ prep -top lroc_lumi
 
 
 # this proof's assertions, with the bank proof's and five of its own as helpers
-select -set keep c:*f_lumi_acc_model c:*f_lumi_value c:*f_lumi_start_zero c:*f_lumi_read_known c:*f_lumi_range c:*f_lumi_seq c:*f_lumi_blk_form c:*f_lumi_bank_one c:*f_lumi_port_owner c:*f_lumi_rmw_read c:*f_lumi_rmw_write c:*f_lumi_clear_zero c:*f_lumi_read_clear c:*f_lumi_fifo c:*f_lumi_state c:*f_lumi_h_mem c:*f_lumi_h_sweep c:*f_lumi_h_read c:*f_lumi_h_acc c:*f_lumi_h_out c:*f_lumi_h_head c:*f_lumi_h_seq %u %u %u %u %u %u %u %u %u %u %u %u %u %u %u %u %u %u %u %u %u
-select -assert-count 22 @keep
+select -set keep c:*f_lumi_acc_model c:*f_lumi_value c:*f_lumi_start_zero c:*f_lumi_read_known c:*f_lumi_range c:*f_lumi_seq c:*f_lumi_blk_form c:*f_lumi_bank_one c:*f_lumi_port_owner c:*f_lumi_rmw_count c:*f_lumi_rmw_read c:*f_lumi_rmw_write c:*f_lumi_clear_zero c:*f_lumi_read_clear c:*f_lumi_fifo c:*f_lumi_state c:*f_lumi_h_mem c:*f_lumi_h_sweep c:*f_lumi_h_read c:*f_lumi_h_acc c:*f_lumi_h_out c:*f_lumi_h_head c:*f_lumi_h_seq %u %u %u %u %u %u %u %u %u %u %u %u %u %u %u %u %u %u %u %u %u %u
+select -assert-count 23 @keep
 chformal -assert -remove t:$check t:$assert %u @keep %d
 
 [files]

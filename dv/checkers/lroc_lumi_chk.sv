@@ -31,6 +31,8 @@ module lroc_lumi_chk #(
     input wire                           acc_bank,
     input wire [                    1:0] sweep_busy,
     input wire                           reader_ce,
+    input wire                           acc_read,
+    input wire                           acc_write,
     input wire [                    1:0] ram_ce,
     input wire [                    1:0] ram_we,
     input wire [                   AW-1:0] ram_addr_0,
@@ -214,6 +216,7 @@ module lroc_lumi_chk #(
   wire       clear_zero_ok;
   wire       read_clear_ok;
   wire       port_owner_ok;
+  wire       rmw_count_ok;
 
   genvar bank;
   generate
@@ -237,6 +240,8 @@ module lroc_lumi_chk #(
   assign bank_one_ok =
       ({1'b0, sweep_busy[0]} + {1'b0, rmw_use[0]} + {1'b0, read_use[0]} <= 2'd1) &&
       ({1'b0, sweep_busy[1]} + {1'b0, rmw_use[1]} + {1'b0, read_use[1]} <= 2'd1);
+  // the accumulation reads and writes back only for a count that is added
+  assign rmw_count_ok = (acc_read == rmw_stage_reg[0]) && (acc_write == rmw_stage_reg[3]);
   assign rmw_read_ok = !rmw_stage_reg[0] ||
       (ram_ce[rmw_bank] && !ram_we[rmw_bank] && (ram_addr[rmw_bank] == rmw_word_reg));
   assign rmw_write_ok = !rmw_stage_reg[3] ||
@@ -609,6 +614,7 @@ module lroc_lumi_chk #(
       f_lumi_range : assert (range_ok);
       f_lumi_bank_one : assert (bank_one_ok);
       f_lumi_port_owner : assert (port_owner_ok);
+      f_lumi_rmw_count : assert (rmw_count_ok);
       f_lumi_rmw_read : assert (rmw_read_ok);
       f_lumi_rmw_write : assert (rmw_write_ok);
       f_lumi_clear_zero : assert (clear_zero_ok);
@@ -657,6 +663,10 @@ module lroc_lumi_chk #(
   a_lumi_port_owner :
   assert property (@(posedge clk_per) disable iff (check_off) port_owner_ok)
   else $error("bank access by no user");
+
+  a_lumi_rmw_count :
+  assert property (@(posedge clk_per) disable iff (check_off) rmw_count_ok)
+  else $error("accumulation read or write-back without a count");
 
   a_lumi_rmw_read :
   assert property (@(posedge clk_per) disable iff (check_off) rmw_read_ok)
@@ -801,6 +811,8 @@ bind lroc_lumi lroc_lumi_chk #(
     .acc_bank   (acc_bank_reg),
     .sweep_busy (sweep_busy),
     .reader_ce  (reader_ce),
+    .acc_read   (read_valid_reg),
+    .acc_write  (write_valid_reg),
     .ram_ce     ({g_bank[1].ram_ce, g_bank[0].ram_ce}),
     .ram_we     ({g_bank[1].ram_we, g_bank[0].ram_we}),
     .ram_addr_0 (g_bank[0].ram_addr),
