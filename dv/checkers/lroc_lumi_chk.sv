@@ -35,8 +35,8 @@ module lroc_lumi_chk #(
     input wire                           acc_write,
     input wire [                    1:0] ram_ce,
     input wire [                    1:0] ram_we,
-    input wire [                   AW-1:0] ram_addr_0,
-    input wire [                   AW-1:0] ram_addr_1,
+    input wire [                 AW-1:0] ram_addr_0,
+    input wire [                 AW-1:0] ram_addr_1,
     input wire [  `LROC_LUMI_WORD_W-1:0] ram_wdata_0,
     input wire [  `LROC_LUMI_WORD_W-1:0] ram_wdata_1,
     input wire [  `LROC_LUMI_WORD_W-1:0] ram_rdata_0,
@@ -73,7 +73,6 @@ module lroc_lumi_chk #(
   localparam INDEX_W = `LROC_LUMI_AW;
   localparam BINS_W = `LROC_LH_BINS_W;
   localparam BIN_INDEX_W = AW + 1;
-  localparam ENTRY_W = `LROC_BLOCK_W + 1;
   localparam BINS = 2 << AW;
   localparam [BIN_W-1:0] BIN_MAX = {BIN_W{1'b1}};
   localparam [BIN_W-1:0] BIN_ZERO = {BIN_W{1'b0}};
@@ -94,8 +93,8 @@ module lroc_lumi_chk #(
   // first reset. The flags take an initial value so that they are clear
   // before the first edge.
   /* verilator lint_off PROCASSINIT */
-  reg  reset_seen = 1'b0;
-  reg  reset_done = 1'b0;
+  reg reset_seen = 1'b0;
+  reg reset_done = 1'b0;
   /* verilator lint_on PROCASSINIT */
   reg  reset_reg;
   wire check_off;
@@ -113,12 +112,12 @@ module lroc_lumi_chk #(
   // ---------------------------------------------------------------------------
   // The accumulation reads two cycles after a count and writes back three
   // cycles later, so counts must be four or more cycles apart.
-  reg  [       2:0] cnt_recent_reg;
-  reg               blk_hold_reg;
-  reg  [      63:0] blk_data_reg;
-  wire              spacing_ok;
-  wire              blk_hold_ok;
-  wire              blk_reset_ok;
+  reg  [ 2:0] cnt_recent_reg;
+  reg         blk_hold_reg;
+  reg  [63:0] blk_data_reg;
+  wire        spacing_ok;
+  wire        blk_hold_ok;
+  wire        blk_reset_ok;
 
   always @(posedge clk_per) begin
     if (rst_per) begin
@@ -138,9 +137,9 @@ module lroc_lumi_chk #(
   // ---------------------------------------------------------------------------
   // Bank ports
   // ---------------------------------------------------------------------------
-  wire [    AW-1:0] ram_addr      [0:1];
-  wire [WORD_W-1:0] ram_wdata     [0:1];
-  wire [WORD_W-1:0] ram_rdata     [0:1];
+  wire [    AW-1:0] ram_addr  [0:1];
+  wire [WORD_W-1:0] ram_wdata [0:1];
+  wire [WORD_W-1:0] ram_rdata [0:1];
 
   assign ram_addr[0]  = ram_addr_0;
   assign ram_addr[1]  = ram_addr_1;
@@ -155,18 +154,18 @@ module lroc_lumi_chk #(
   // One count is in flight at a time. Stage 0 is the read, one cycle after
   // the decision, in the bank that accumulates after it. Stage 1 takes the
   // read data and stage 3 writes back.
-  reg  [       3:0] rmw_stage_reg;
-  reg  [    AW-1:0] rmw_word_reg;
-  reg               rmw_odd_reg;
-  reg  [HITS_W-1:0] rmw_hits_reg;
-  reg               rmw_bank_reg;
-  reg  [BIN_W-1:0] rmw_even_reg;
-  reg  [BIN_W-1:0] rmw_odd_bin_reg;
-  wire              rmw_bank;
-  wire [       1:0] rmw_use;
-  wire [WORD_W-1:0] rmw_expect;
-  wire [     BIN_W:0] rmw_sum;
-  wire              rmw_clip;
+  reg  [            3:0] rmw_stage_reg;
+  reg  [         AW-1:0] rmw_word_reg;
+  reg                    rmw_odd_reg;
+  reg  [     HITS_W-1:0] rmw_hits_reg;
+  reg                    rmw_bank_reg;
+  reg  [      BIN_W-1:0] rmw_even_reg;
+  reg  [      BIN_W-1:0] rmw_odd_bin_reg;
+  wire                   rmw_bank;
+  wire [            1:0] rmw_use;
+  wire [     WORD_W-1:0] rmw_expect;
+  wire [        BIN_W:0] rmw_sum;
+  wire                   rmw_clip;
   wire [BIN_INDEX_W-1:0] rmw_bin;
 
   assign rmw_bank = rmw_stage_reg[0] ? acc_bank : rmw_bank_reg;
@@ -203,20 +202,20 @@ module lroc_lumi_chk #(
   // ---------------------------------------------------------------------------
   // A read that is not the accumulation's is the readout's, and a write that
   // is not the accumulation's write-back is a sweep or a readout clear.
-  wire [1:0] read_use;
-  wire [1:0] rmw_read;
-  wire [1:0] rmw_write;
-  wire [1:0] other_read;
-  wire [1:0] other_write;
-  reg  [1:0] other_read_reg;
-  reg  [AW-1:0] other_addr_reg[0:1];
-  wire       bank_one_ok;
-  wire       rmw_read_ok;
-  wire       rmw_write_ok;
-  wire       clear_zero_ok;
-  wire       read_clear_ok;
-  wire       port_owner_ok;
-  wire       rmw_count_ok;
+  wire [   1:0] read_use;
+  wire [   1:0] rmw_read;
+  wire [   1:0] rmw_write;
+  wire [   1:0] other_read;
+  wire [   1:0] other_write;
+  reg  [   1:0] other_read_reg;
+  reg  [AW-1:0] other_addr_reg [0:1];
+  wire          bank_one_ok;
+  wire          rmw_read_ok;
+  wire          rmw_write_ok;
+  wire          clear_zero_ok;
+  wire          read_clear_ok;
+  wire          port_owner_ok;
+  wire          rmw_count_ok;
 
   genvar bank;
   generate
@@ -261,24 +260,24 @@ module lroc_lumi_chk #(
   // ---------------------------------------------------------------------------
   // A header announces B bins, and data blocks of words 0 to (B - 1) / 2
   // follow in order before the next header.
-  wire [          7:0] blk_type;
-  wire                 blk_take;
-  wire                 head_take;
-  wire                 data_take;
-  wire [  INDEX_W-1:0] blk_word;
-  wire [   BINS_W-1:0] head_bins;
-  wire [  INDEX_W-1:0] head_last;
-  wire [    BIN_W-1:0] blk_even;
-  wire [    BIN_W-1:0] blk_odd;
-  reg                  seq_open_reg;
-  reg  [  INDEX_W-1:0] seq_next_reg;
-  reg  [  INDEX_W-1:0] seq_last_reg;
-  reg  [   BINS_W-1:0] seq_bins_reg;
-  wire                 blk_form_ok;
-  wire                 seq_ok;
-  wire                 range_ok;
-  wire [   BINS_W-1:0] even_index;
-  wire [   BINS_W-1:0] odd_index;
+  wire [        7:0] blk_type;
+  wire               blk_take;
+  wire               head_take;
+  wire               data_take;
+  wire [INDEX_W-1:0] blk_word;
+  wire [ BINS_W-1:0] head_bins;
+  wire [INDEX_W-1:0] head_last;
+  wire [  BIN_W-1:0] blk_even;
+  wire [  BIN_W-1:0] blk_odd;
+  reg                seq_open_reg;
+  reg  [INDEX_W-1:0] seq_next_reg;
+  reg  [INDEX_W-1:0] seq_last_reg;
+  reg  [ BINS_W-1:0] seq_bins_reg;
+  wire               blk_form_ok;
+  wire               seq_ok;
+  wire               range_ok;
+  wire [ BINS_W-1:0] even_index;
+  wire [ BINS_W-1:0] odd_index;
 
   assign blk_type  = m_blk_data[63:56];
   assign blk_take  = m_blk_valid & m_blk_ready;
@@ -325,12 +324,12 @@ module lroc_lumi_chk #(
   // takes a bin's value when it reads its word, and the data block must carry
   // it. A nibble starts in a bank whose bins are all known and zero. The
   // proof follows one freely chosen bin, the simulators every bin.
-  wire                   start_bank;
-  wire                   nibble_start;
-  wire                   acc_model_ok;
-  wire                   value_ok;
-  wire                   start_zero_ok;
-  wire                   read_known_ok;
+  wire start_bank;
+  wire nibble_start;
+  wire acc_model_ok;
+  wire value_ok;
+  wire start_zero_ok;
+  wire read_known_ok;
 
   assign nibble_start = first_start | swap;
   assign start_bank   = swap ? ~acc_bank : acc_bank;
@@ -338,16 +337,18 @@ module lroc_lumi_chk #(
 `ifdef FORMAL
   // The tracked bin takes no reset and holds its free initial value.
   reg  [BIN_INDEX_W-1:0] track;
-  reg  [ BIN_W-1:0] model_reg     [0:1];
-  reg  [       1:0] known_reg;
-  reg  [ BIN_W-1:0] out_value_reg;
-  reg               out_known_reg;
-  wire [ BIN_W-1:0] wdata_bin     [0:1];
-  wire [ BIN_W-1:0] rmw_written;
-  wire [ BIN_W-1:0] blk_bin;
+  reg  [      BIN_W-1:0] model_reg     [0:1];
+  reg  [            1:0] known_reg;
+  reg  [      BIN_W-1:0] out_value_reg;
+  reg                    out_known_reg;
+  wire [      BIN_W-1:0] wdata_bin     [0:1];
+  wire [      BIN_W-1:0] rmw_written;
+  wire [      BIN_W-1:0] blk_bin;
 
-  assign wdata_bin[0] = track[0] ? ram_wdata[0][`LROC_LUMI_BIN_ODD] : ram_wdata[0][`LROC_LUMI_BIN_EVEN];
-  assign wdata_bin[1] = track[0] ? ram_wdata[1][`LROC_LUMI_BIN_ODD] : ram_wdata[1][`LROC_LUMI_BIN_EVEN];
+  assign wdata_bin[0] = track[0] ? ram_wdata[0][`LROC_LUMI_BIN_ODD] :
+                                   ram_wdata[0][`LROC_LUMI_BIN_EVEN];
+  assign wdata_bin[1] = track[0] ? ram_wdata[1][`LROC_LUMI_BIN_ODD] :
+                                   ram_wdata[1][`LROC_LUMI_BIN_EVEN];
   assign rmw_written = wdata_bin[rmw_bank];
   assign blk_bin = track[0] ? blk_odd : blk_even;
 
@@ -400,36 +401,38 @@ module lroc_lumi_chk #(
   // and cleared. The accumulating bank is zero above the highest bunch count
   // of the nibble, and wholly zero while the first nibble waits. A block of
   // the tracked word in the block FIFO carries the value taken at its read.
-  wire [   AW-1:0] track_word;
-  wire [BIN_W-1:0] mem_bin       [0:1];
-  wire [BIN_W-1:0] rdata_bin;
-  wire [BINS_W-1:0] read_bins;
-  wire             read_done;
-  wire             read_zero;
-  wire             read_bank;
-  wire             fifo_valid    [0:1];
-  wire [BIN_W-1:0] fifo_bin      [0:1];
-  wire             fifo_ok       [0:1];
-  wire             h_mem_ok;
-  wire             h_sweep_ok;
-  wire             h_read_ok;
-  wire             h_acc_ok;
-  wire             h_out_ok;
-  wire             h_head_ok;
-  wire             h_seq_ok;
-  wire [ ENTRY_W-1:0] entry_0;
-  wire [ ENTRY_W-1:0] entry_1;
-  wire             entry_data_0;
-  wire             entry_data_1;
-  wire             entry_head_0;
-  wire             entry_head_1;
-  wire             head_wait;
-  wire [   AW-1:0] first_word;
-  wire [   AW-1:0] word_after_0;
-  wire [   AW-1:0] word_after_1;
-  wire [   AW-1:0] word_after_pend;
-  wire             entry_ok_0;
-  wire             entry_ok_1;
+  localparam ENTRY_W = `LROC_BLOCK_W + 1;
+
+  wire [     AW-1:0] track_word;
+  wire [  BIN_W-1:0] mem_bin         [0:1];
+  wire [  BIN_W-1:0] rdata_bin;
+  wire [ BINS_W-1:0] read_bins;
+  wire               read_done;
+  wire               read_zero;
+  wire               read_bank;
+  wire               fifo_valid      [0:1];
+  wire [  BIN_W-1:0] fifo_bin        [0:1];
+  wire               fifo_ok         [0:1];
+  wire               h_mem_ok;
+  wire               h_sweep_ok;
+  wire               h_read_ok;
+  wire               h_acc_ok;
+  wire               h_out_ok;
+  wire               h_head_ok;
+  wire               h_seq_ok;
+  wire [ENTRY_W-1:0] entry_0;
+  wire [ENTRY_W-1:0] entry_1;
+  wire               entry_data_0;
+  wire               entry_data_1;
+  wire               entry_head_0;
+  wire               entry_head_1;
+  wire               head_wait;
+  wire [     AW-1:0] first_word;
+  wire [     AW-1:0] word_after_0;
+  wire [     AW-1:0] word_after_1;
+  wire [     AW-1:0] word_after_pend;
+  wire               entry_ok_0;
+  wire               entry_ok_1;
 
   assign track_word = track[AW:1];
   assign mem_bin[0] = track[0] ? mem_0[track_word][`LROC_LUMI_BIN_ODD] :
@@ -458,8 +461,10 @@ module lroc_lumi_chk #(
   assign h_mem_ok = (!known_reg[0] || (mem_bin[0] == model_reg[0])) &&
       (!known_reg[1] || (mem_bin[1] == model_reg[1]));
   assign h_sweep_ok =
-      (!sweep_busy[0] || (track_word >= sweep_addr_0) || (known_reg[0] && (model_reg[0] == BIN_ZERO))) &&
-      (!sweep_busy[1] || (track_word >= sweep_addr_1) || (known_reg[1] && (model_reg[1] == BIN_ZERO)));
+      (!sweep_busy[0] || (track_word >= sweep_addr_0) ||
+       (known_reg[0] && (model_reg[0] == BIN_ZERO))) &&
+      (!sweep_busy[1] || (track_word >= sweep_addr_1) ||
+       (known_reg[1] && (model_reg[1] == BIN_ZERO)));
   assign h_read_ok = sweep_busy[read_bank] || (known_reg[read_bank] &&
       ((reader_busy && !read_zero) || (model_reg[read_bank] == BIN_ZERO)));
   assign h_acc_ok =
@@ -501,18 +506,22 @@ module lroc_lumi_chk #(
       (!entry_head_1 && (!entry_head_0 || !entry_0[ENTRY_W-1]) &&
        (!header_due || ((fifo_level == 2'd0) && !read_pending && (read_word == {AW{1'b0}}) &&
                         !read_all)) &&
-       (seq_open_reg == !head_wait) && (!seq_open_reg || (seq_last_reg == {{(INDEX_W - AW) {1'b0}}, read_last})) &&
+       (seq_open_reg == !head_wait) &&
+       (!seq_open_reg || (seq_last_reg == {{(INDEX_W - AW) {1'b0}}, read_last})) &&
        (seq_next_reg == {{(INDEX_W - AW) {1'b0}}, seq_next_reg[AW-1:0]}) &&
        entry_ok_0 && entry_ok_1 &&
        (!read_pending || (read_pending_word == word_after_1)) &&
        (first_word <= read_last) &&
-       (read_all ? ((entry_data_0 || entry_data_1 || read_pending) && (word_after_pend - 1'b1 == read_last)) :
+       (read_all ? ((entry_data_0 || entry_data_1 || read_pending) &&
+                    (word_after_pend - 1'b1 == read_last)) :
                    ((read_word == word_after_pend) && (read_word <= read_last) &&
-                    !(entry_data_0 && entry_0[ENTRY_W-1]) && !(entry_data_1 && entry_1[ENTRY_W-1]) &&
+                    !(entry_data_0 && entry_0[ENTRY_W-1]) &&
+                    !(entry_data_1 && entry_1[ENTRY_W-1]) &&
                     !(read_pending && (read_pending_word == read_last))))) :
       ((fifo_level == 2'd0) && !read_pending && !header_due && !seq_open_reg);
   assign h_head_ok = (high < BINS) && (!reader_busy ||
-      ((read_bins != {BINS_W{1'b0}}) && (read_bins <= BINS) && (read_header[63:56] == `LROC_BT_LUMI_HEADER) &&
+      ((read_bins != {BINS_W{1'b0}}) && (read_bins <= BINS) &&
+       (read_header[63:56] == `LROC_BT_LUMI_HEADER) &&
        (read_header[7:4] == 4'd0) &&
        ({{(BINS_W - AW) {1'b0}}, read_last} == ((read_bins - 1'b1) >> 1))));
 `else
@@ -705,13 +714,13 @@ module lroc_lumi_chk #(
   // ---------------------------------------------------------------------------
   // Each orbit is measured in counts from one orbit start to the next. The
   // decision on an orbit start comes one cycle after its count.
-  reg [LEN_W-1:0] len_count_reg;
-  reg [LEN_W-1:0] len_last_reg;
-  reg [LEN_W-1:0] len_prev_reg;
-  reg [      1:0] len_known_reg;
-  reg             enable_seen_reg;
-  wire            enable_edge;
-  wire            disable_edge;
+  reg  [LEN_W-1:0] len_count_reg;
+  reg  [LEN_W-1:0] len_last_reg;
+  reg  [LEN_W-1:0] len_prev_reg;
+  reg  [      1:0] len_known_reg;
+  reg              enable_seen_reg;
+  wire             enable_edge;
+  wire             disable_edge;
   wire [LEN_W-1:0] len_short;
 
   always @(posedge clk_per) begin
@@ -792,44 +801,45 @@ endmodule
 bind lroc_lumi lroc_lumi_chk #(
     .AW(AW)
 ) u_lumi_chk (
-    .clk_per    (clk_per),
-    .rst_per    (rst_per),
-    .cfg_enable (cfg_enable),
-    .s_cnt_valid(s_cnt_valid),
-    .s_cnt_bcnt (s_cnt_bcnt),
-    .m_blk_valid(m_blk_valid),
-    .m_blk_data (m_blk_data),
-    .m_blk_ready(m_blk_ready),
-    .ext_count  (ext_count),
-    .status     (status),
-    .add        (add),
-    .swap       (swap),
-    .first_start(first_start),
-    .extend     (extend),
-    .add_bcnt   (in_bcnt_reg),
-    .add_hits   (in_hits_reg),
-    .acc_bank   (acc_bank_reg),
-    .sweep_busy (sweep_busy),
-    .reader_ce  (reader_ce),
-    .acc_read   (read_valid_reg),
-    .acc_write  (write_valid_reg),
-    .ram_ce     ({g_bank[1].ram_ce, g_bank[0].ram_ce}),
-    .ram_we     ({g_bank[1].ram_we, g_bank[0].ram_we}),
-    .ram_addr_0 (g_bank[0].ram_addr),
-    .ram_addr_1 (g_bank[1].ram_addr),
-    .ram_wdata_0(g_bank[0].ram_wdata),
-    .ram_wdata_1(g_bank[1].ram_wdata),
-    .ram_rdata_0(ram_rdata[0]),
-    .ram_rdata_1(ram_rdata[1])
+    .clk_per          (clk_per),
+    .rst_per          (rst_per),
+    .cfg_enable       (cfg_enable),
+    .s_cnt_valid      (s_cnt_valid),
+    .s_cnt_bcnt       (s_cnt_bcnt),
+    .m_blk_valid      (m_blk_valid),
+    .m_blk_data       (m_blk_data),
+    .m_blk_ready      (m_blk_ready),
+    .ext_count        (ext_count),
+    .status           (status),
+    .add              (add),
+    .swap             (swap),
+    .first_start      (first_start),
+    .extend           (extend),
+    .add_bcnt         (in_bcnt_reg),
+    .add_hits         (in_hits_reg),
+    .acc_bank         (acc_bank_reg),
+    .sweep_busy       (sweep_busy),
+    .reader_ce        (reader_ce),
+    .acc_read         (read_valid_reg),
+    .acc_write        (write_valid_reg),
+    .ram_ce           ({g_bank[1].ram_ce, g_bank[0].ram_ce}),
+    .ram_we           ({g_bank[1].ram_we, g_bank[0].ram_we}),
+    .ram_addr_0       (g_bank[0].ram_addr),
+    .ram_addr_1       (g_bank[1].ram_addr),
+    .ram_wdata_0      (g_bank[0].ram_wdata),
+    .ram_wdata_1      (g_bank[1].ram_wdata),
+    .ram_rdata_0      (ram_rdata[0]),
+    .ram_rdata_1      (ram_rdata[1])
+    // the proofs' helpers read the unit's state, RAMs and block FIFO
 `ifdef FORMAL
     ,
-    .fifo_level (u_read.u_fifo.level_reg),
-    .fifo_wr    (u_read.u_fifo.wr_addr_reg),
-    .fifo_rd    (u_read.u_fifo.rd_addr_reg),
-    .enabled    (enabled_reg),
-    .counting   (counting_reg),
-    .waiting    (waiting_reg),
-    .reader_busy(reader_busy),
+    .fifo_level       (u_read.u_fifo.level_reg),
+    .fifo_wr          (u_read.u_fifo.wr_addr_reg),
+    .fifo_rd          (u_read.u_fifo.rd_addr_reg),
+    .enabled          (enabled_reg),
+    .counting         (counting_reg),
+    .waiting          (waiting_reg),
+    .reader_busy      (reader_busy),
     .high             (high_reg),
     .sweep_addr_0     (g_bank[0].sweep_addr_reg),
     .sweep_addr_1     (g_bank[1].sweep_addr_reg),
