@@ -162,3 +162,39 @@ are numbered on from the first review and listed below.
      - low
      - 4 to 8 code bits, 6 on average, and records of 14 to 110 bits (interface 6.6).
      - ``tree_all_maps`` (all 65,535 maps against the bench's model with random ToT) and ``tree_lengths`` (14-, 102- and 110-bit records).
+
+1.4 Luminosity counts review
+----------------------------
+
+The plan of the region hit counts for luminosity was reviewed in the same way before its design
+work. The findings are numbered on from the tree format review and listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 3 30 7 30 30
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - 16
+     - Counting disabled and enabled again while bank A is still read out: the enable swept both banks, so most data blocks of the announced nibble went out as zeros with no flag, and the sweep fought the readout for the bank's single port.
+     - high
+     - On enable only the bank that is not being read out is swept, and the first nibble starts in it. The readout completes and clears its own bank (interface 10.5).
+     - ``lumi_enable_readout`` and ``lumi_sim_enable_readout`` (disable and enable in mid-readout, every bin of the nibble in readout compared with the model), ``top2_lumi_enable``, and the proof ``lumi_banks`` (sweep, accumulation and readout never share a bank).
+   * - 17
+     - ``ORBIT`` raised from 1,000 to 3,564 in mid-nibble: the readout covered only the words of the latched orbit length, so the higher bins stayed in the bank and were added, unflagged, to a later nibble.
+     - high
+     - The readout covers the words up to the highest bunch count of the nibble, and the header gives that number of bins (interface 10.2, 10.4).
+     - ``lumi_orbit_change`` (``ORBIT`` raised and lowered in mid-nibble, the following nibbles of both banks compared), ``top2_lumi_orbit``, and the proof ``lumi_bins`` (bins at or above the bin count are zero, and a nibble starts in an all-zero bank).
+   * - 18
+     - The bin was defined by the bunch count that a trigger for the hit would carry, which is that of crossing h + L, while the datapath binned by the count of crossing h, so the histogram was rotated by L and moved with every latency write.
+     - medium
+     - The bin is the bunch count of the hit crossing itself, and the interface states that a hit of crossing h read out at offset 0 carries bcnt(h + L) in its header (interface 10.1).
+     - ``top2_lumi_latency`` (two latencies, bins from the model's definition), and every ``top2_lumi_*`` test and ``target_lumi``, whose model bins by the hit crossing.
+   * - 19
+     - A BCR moves the bunch count by 2 while counts arrive D crossings late: the flag went to the nibble before the one that counted the short orbit, which counted as one of 16 orbits under an unflagged header.
+     - medium
+     - Every event that marks a nibble travels with the counts, delayed by D = 8, and nibbles end on the delayed stream's orbit starts. A BCR that moves the count marks the last crossing of the orbit it cut (interface 10.3).
+     - ``lumi_bcr_boundary`` (a BCR at each of the 8 crossings before a nibble boundary, cover points ``c_lumi_bcr_short_1`` to ``_8``), ``lumi_sum_marks_2`` and ``lumi_sum_sim_marks`` (marks against the bunch counter's model), and ``top2_lumi_bcr``.
