@@ -119,6 +119,12 @@ module lroc_tb;
     end
   endtask
 
+  // The discriminators start low in a block of their own, because a pin that
+  // the sequencer below writes is seen as written after its delays.
+  // verilator lint_off WIDTHCONCAT
+  initial disc_i = '0;
+  // verilator lint_on WIDTHCONCAT
+
   initial begin
     int unsigned seed;
     seed = 1;
@@ -128,10 +134,6 @@ module lroc_tb;
     rst_per_n = 1'b0;
     rst_bx_n  = 1'b0;
     cmd_i     = 4'h0;
-    // The full matrix is wider than the replication warning limit.
-    // verilator lint_off WIDTHCONCAT
-    disc_i    = '0;
-    // verilator lint_on WIDTHCONCAT
     crossing  = -1;
     test      = lroc_tests::create(test_name);
     if (test == null) begin
@@ -158,82 +160,122 @@ module lroc_tb;
       if (env.short_per) fork short_pulse(1'b1); join_none
       if (env.short_bx) fork short_pulse(1'b0); join_none
 
-      // middle of the crossing, away from every clock edge
-      #13.125;
-      foreach (env.upsets_now[k]) begin
-        automatic lroc_upset upset = env.upsets_now[k];
-        fork apply_upset(upset); join_none
-      end
-      changes.delete();
-      env.mid_crossing(crossing, lane_o, busy_o, changes);
-      foreach (changes[k]) disc_i[changes[k].pixel] = changes[k].value;
-      foreach (env.trim_probes[k])
-        env.check_trim(crossing, env.trim_probes[k],
-                       int'(trim_o[`LROC_TRIM_W*env.trim_probes[k]+:`LROC_TRIM_W]));
-      if (test.finished(crossing)) finish_test();
-      if (crossing >= test.budget) begin
-        lroc_report::error($sformatf("watchdog: test ran past its budget of %0d crossings",
-                                     test.budget));
-        finish_test();
+      // upsets in the middle of the crossing, away from every clock edge
+      if (env.upsets_now.size() > 0) begin
+        #13.125;
+        foreach (env.upsets_now[k]) begin
+          automatic lroc_upset upset = env.upsets_now[k];
+          fork apply_upset(upset); join_none
+        end
       end
     end
   end
 
   // ---------------------------------------------------------------------------
-  // Injection strobes against the model, once per clk_per cycle
+  // Falling clk_per edges: front end, middle of the crossing, injection check
   // ---------------------------------------------------------------------------
-  // Sampled at the falling clk_per edge, where inj_o is settled. The cycle
-  // index is ten per crossing plus the phase, and a pulse covers the pixels
-  // whose injection enable the model holds when it starts.
+  // The discriminators are written here and never after a delay. Verilator
+  // evaluates every core column block again at each trigger of a process that
+  // writes the block's inputs or waits on its outputs, and with a delayed
+  // writer and a wait on inj_o that was every time step, four fifths of a
+  // full-matrix run. The design has no falling-edge logic, so the outputs
+  // sampled here are those of the middle of the crossing, and the regions see
+  // a discriminator change at the same rising clk_bx edge as before.
+  localparam int MID_PHASE = 6;  // falling edge 13.75 ns into the crossing
+
+  // The cycle index is ten per crossing plus the phase, and a pulse covers the
+  // pixels whose injection enable the model holds when it starts.
   logic [PIXELS-1:0] inj_expect;
-  int                inj_end        = 0;
-  int                inj_bad_cycles = 0;
+  logic [PIXELS-1:0] inj_prev;
+  logic [PIXELS-1:0] inj_last;
+  int                inj_end         = 0;
+  int                inj_bad_cycles  = 0;
   int                inj_pulses_seen = 0;
 
   // verilator lint_off WIDTHCONCAT
-  initial inj_expect = '0;
+  initial begin
+    inj_expect = '0;
+    inj_prev   = '0;
+    inj_last   = '0;
+  end
   // verilator lint_on WIDTHCONCAT
 
-  // The wide compare runs only in a cycle in which inj_o or the expected
-  // pulse has changed, because it dominates the full-matrix run time.
+  // The wide compare of the injection check runs only in a cycle in which
+  // inj_o or the expected pulse has changed, to keep it off most cycles.
   bit inj_changed = 1'b1;
-
-  always @(inj_o) inj_changed = 1'b1;
 
   // The full matrix is wider than the replication warning limit.
   // verilator lint_off WIDTHCONCAT
   always @(negedge clk_per) begin
+    if (inj_o !== inj_last) begin
+      inj_changed = 1'b1;
+      inj_last    = inj_o;
+      front_end_response();
+    end
+    if (env != null && crossing >= 0 && phase == MID_PHASE) mid_crossing();
+    check_injection();
+  end
+  // verilator lint_on WIDTHCONCAT
+
+  // Each rising inj_o bit raises its pixel's discriminator, with the pulse
+  // that the sensor model gives it.
+  task automatic front_end_response();
+    if ($isunknown(inj_o)) return;
+    for (int p = 0; p < PIXELS; p++) begin
+      if (inj_o[p] && !inj_prev[p] && env != null) begin
+        if (env.sensor.inject(p, crossing) != null) disc_i[p] = 1'b1;
+      end
+    end
+    inj_prev = inj_o;
+  endtask
+
+  task automatic mid_crossing();
+    changes.delete();
+    env.mid_crossing(crossing, lane_o, busy_o, changes);
+    foreach (changes[k]) disc_i[changes[k].pixel] = changes[k].value;
+    foreach (env.trim_probes[k])
+      env.check_trim(crossing, env.trim_probes[k],
+                     int'(trim_o[`LROC_TRIM_W*env.trim_probes[k]+:`LROC_TRIM_W]));
+    if (test.finished(crossing)) finish_test();
+    if (crossing >= test.budget) begin
+      lroc_report::error($sformatf("watchdog: test ran past its budget of %0d crossings",
+                                   test.budget));
+      finish_test();
+    end
+  endtask
+
+  // verilator lint_off WIDTHCONCAT
+  task automatic check_injection();
     int cycle;
     bit expect_changed;
-    if (env != null && crossing >= 1 && !env.per_low) begin
-      cycle = `LROC_PHASES * crossing + (phase + `LROC_PHASES - 1) % `LROC_PHASES;
-      expect_changed = (cycle == inj_end);
-      while (env.model.inj_pulses.size() > 0 && env.model.inj_pulses[0].first_cycle <= cycle) begin
-        lroc_inj_pulse pulse;
-        pulse = env.model.inj_pulses.pop_front();
-        if (pulse.first_cycle < cycle)
-          lroc_report::error($sformatf("injection pulse of cycle %0d passed unchecked", pulse.first_cycle));
-        if (pulse.cycles > 0) begin
-          expect_changed = 1'b1;
-          for (int p = 0; p < PIXELS; p++) inj_expect[p] = env.model.inj_enabled(p);
-          inj_end = cycle + pulse.cycles;
-          inj_pulses_seen++;
-          lroc_report::debug($sformatf("injection pulse from crossing %0d phase %0d for %0d cycles",
-                                       cycle / `LROC_PHASES, cycle % `LROC_PHASES, pulse.cycles));
-        end
+    if (env == null || crossing < 1 || env.per_low) return;
+    cycle = `LROC_PHASES * crossing + (phase + `LROC_PHASES - 1) % `LROC_PHASES;
+    expect_changed = (cycle == inj_end);
+    while (env.model.inj_pulses.size() > 0 && env.model.inj_pulses[0].first_cycle <= cycle) begin
+      lroc_inj_pulse pulse;
+      pulse = env.model.inj_pulses.pop_front();
+      if (pulse.first_cycle < cycle)
+        lroc_report::error($sformatf("injection pulse of cycle %0d passed unchecked", pulse.first_cycle));
+      if (pulse.cycles > 0) begin
+        expect_changed = 1'b1;
+        for (int p = 0; p < PIXELS; p++) inj_expect[p] = env.model.inj_enabled(p);
+        inj_end = cycle + pulse.cycles;
+        inj_pulses_seen++;
+        lroc_report::debug($sformatf("injection pulse from crossing %0d phase %0d for %0d cycles",
+                                     cycle / `LROC_PHASES, cycle % `LROC_PHASES, pulse.cycles));
       end
-      if ((inj_changed || expect_changed) &&
-          (cycle < inj_end ? (inj_o !== inj_expect) : (inj_o !== '0))) begin
-        inj_bad_cycles++;
-        if (inj_bad_cycles <= 4)
-          lroc_report::error($sformatf("inj_o %s in phase %0d: %0d pixels high, expected %0d",
-                                       cycle < inj_end ? "differs from the pulse" : "high outside a pulse",
-                                       cycle % `LROC_PHASES, $countones(inj_o),
-                                       cycle < inj_end ? $countones(inj_expect) : 0));
-      end
-      inj_changed = 1'b0;
     end
-  end
+    if ((inj_changed || expect_changed) &&
+        (cycle < inj_end ? (inj_o !== inj_expect) : (inj_o !== '0))) begin
+      inj_bad_cycles++;
+      if (inj_bad_cycles <= 4)
+        lroc_report::error($sformatf("inj_o %s in phase %0d: %0d pixels high, expected %0d",
+                                     cycle < inj_end ? "differs from the pulse" : "high outside a pulse",
+                                     cycle % `LROC_PHASES, $countones(inj_o),
+                                     cycle < inj_end ? $countones(inj_expect) : 0));
+    end
+    inj_changed = 1'b0;
+  endtask
   // verilator lint_on WIDTHCONCAT
 
   // ---------------------------------------------------------------------------
@@ -290,25 +332,32 @@ module lroc_tb;
   logic [`LROC_STAMP_W-1:0] stamp_value;
   logic [             15:0] copy_value [3];
 
-  task automatic apply_upset(lroc_upset upset);
-    if (upset.stamp) upset_stamp(upset);
-    else upset_copies(upset);
-  endtask
-
   // The core column is a separately built block in Verilator's hierarchical
   // build, which allows no reference into it, so the stamp upset runs in the
-  // simulator and in flat Verilator builds (LROC_TB_FLAT) only.
+  // simulator and in flat Verilator builds (LROC_TB_FLAT) only. The copy
+  // upsets are left out of that build as well, because a force made by a
+  // waiting process puts the voted registers, and every core column block
+  // that they feed, in Verilator's active region, where each block is
+  // evaluated again at every time step.
 `ifdef VERILATOR
 `ifndef LROC_TB_FLAT
-`define LROC_TB_NO_STAMP_UPSET
+`define LROC_TB_NO_UPSET
 `endif
 `endif
+  task automatic apply_upset(lroc_upset upset);
+`ifdef LROC_TB_NO_UPSET
+    lroc_report::error("upsets need the simulator or a flat Verilator build");
+`else
+    if (upset.stamp) upset_stamp(upset);
+    else upset_copies(upset);
+`endif
+  endtask
+
+`ifndef LROC_TB_NO_UPSET
   task automatic upset_stamp(lroc_upset upset);
     if (lroc_geom::region(upset.pixel) != lroc_geom::region_of(1, 40, 2))
       lroc_report::error($sformatf("testbench upsets only the stamp of region %s", STAMP_PATH));
-`ifdef LROC_TB_NO_STAMP_UPSET
-    lroc_report::error("stamp upsets need the event-driven simulator");
-`elsif LROC_TB_NETLIST
+`ifdef LROC_TB_NETLIST
     netlist_stamp_upset(upset.delta);
 `else
     stamp_value = dut.g_col[1].u_ccol.g_rrow[40].g_rcol[2].u_region.u_rbuf.stamp_reg + upset.delta;
@@ -317,7 +366,6 @@ module lroc_tb;
     release dut.g_col[1].u_ccol.g_rrow[40].g_rcol[2].u_region.u_rbuf.stamp_reg;
 `endif
   endtask
-`undef LROC_TB_NO_STAMP_UPSET
 
 `ifdef LROC_TB_NETLIST
 `ifdef LROC_TB_NETLIST_UPSETS
@@ -406,26 +454,9 @@ module lroc_tb;
 
 `undef LROC_TB_FLIP_COPIES
 `undef LROC_TB_FLIP
+`endif
+`undef LROC_TB_NO_UPSET
   // verilator lint_on WIDTHEXPAND
   // verilator lint_on WIDTHTRUNC
 
-  // ---------------------------------------------------------------------------
-  // Front-end response to injection strobes
-  // ---------------------------------------------------------------------------
-  logic [PIXELS-1:0] inj_prev;
-
-  // verilator lint_off WIDTHCONCAT
-  initial inj_prev = '0;
-  // verilator lint_on WIDTHCONCAT
-
-  always @(inj_o) begin
-    if (!$isunknown(inj_o)) begin
-      for (int p = 0; p < PIXELS; p++) begin
-        if (inj_o[p] && !inj_prev[p] && env != null) begin
-          if (env.sensor.inject(p, crossing) != null) disc_i[p] = 1'b1;
-        end
-      end
-      inj_prev = inj_o;
-    end
-  end
 endmodule
