@@ -177,10 +177,11 @@ module lroc_tb;
   // The discriminators are written here and never after a delay. Verilator
   // evaluates every core column block again at each trigger of a process that
   // writes the block's inputs or waits on its outputs, and with a delayed
-  // writer and a wait on inj_o that was every time step, four fifths of a
-  // full-matrix run. The design has no falling-edge logic, so the outputs
-  // sampled here are those of the middle of the crossing, and the regions see
-  // a discriminator change at the same rising clk_bx edge as before.
+  // writer and a wait on inj_o that was 54 times per crossing instead of 21,
+  // half of a full-matrix run. The design has no falling-edge logic, so the
+  // outputs sampled here are those of the middle of the crossing, and the
+  // regions see a discriminator change at the same rising clk_bx edge as
+  // before.
   localparam int MID_PHASE = 6;  // falling edge 13.75 ns into the crossing
 
   // The cycle index is ten per crossing plus the phase, and a pulse covers the
