@@ -233,10 +233,13 @@ the previous row has left.
 
 An item takes five cycles through ``lroc_evb_tree``. ``lroc_evb`` counts the events routed through
 the unit, from the header leaving the stage register to the trailer leaving the unit. A region-format
-event whose header is written while that count is zero goes from the item FIFO straight to the
-packer, one cycle later than in release 1.0 because of the stage register. Every other event goes
-through the unit, which keeps the items in order and delays a region-format event by five cycles.
-The route is stored with each item in the FIFO. The next event is taken only after the previous
+event whose header is written while that count is zero goes straight to the packer, from the stage
+register while the item FIFO is empty and from the FIFO otherwise. Its items thus reach the packer in
+the cycle after the walk writes them, as in release 1.0. The cycle matters because a lane picks its
+next block only at phase 7 and an idle lane picks about every other crossing, so one cycle more can
+delay a first block by two crossings. Every other event goes through the unit, which keeps the items
+in order and delays a region-format event by five cycles. The route is stored with each item in the
+stage register and the FIFO. The next event is taken only after the previous
 trailer has been placed, so no header waits uncounted in the stage when a route is decided.
 
 3.7 Tree unit

@@ -170,14 +170,19 @@ module lroc_evb #(
   // ---------------------------------------------------------------------------
   // The walk writes each item into a stage register, which feeds the FIFO, so
   // the column head decode ends at a flop and not at the FIFO's pointers.
-  // Every queued item carries its route past the tree unit (bit ITEM_W).
+  // Every queued item carries its route past the tree unit (bit ITEM_W). A
+  // direct item that finds the FIFO empty goes from the stage register to the
+  // packer, so the stage adds no cycle to the region format.
   reg                   item_valid;
   reg  [    ITEM_W-1:0] item_data;
   wire                  item_ready;
   wire                  item_direct;
   reg                   stage_valid_reg;
   reg  [      ITEM_W:0] stage_data_reg;
+  wire                  fifo_valid;
   wire                  fifo_ready;
+  wire                  stage_bypass;
+  wire                  stage_pass;
   wire                  queue_valid;
   wire [      ITEM_W:0] queue_word;
   wire [    ITEM_W-1:0] queue_data;
@@ -211,7 +216,7 @@ module lroc_evb #(
   ) u_item_fifo (
       .clk    (clk_per),
       .rst    (rst_per),
-      .s_valid(stage_valid_reg),
+      .s_valid(fifo_valid),
       .s_data (stage_data_reg),
       .s_ready(fifo_ready),
       .m_valid(queue_valid),
@@ -220,8 +225,10 @@ module lroc_evb #(
       .level  (item_level)
   );
 
-  assign queue_route = queue_word[ITEM_W];
-  assign queue_data  = queue_word[ITEM_W-1:0];
+  assign queue_route  = queue_word[ITEM_W];
+  assign queue_data   = queue_word[ITEM_W-1:0];
+  assign stage_bypass = stage_valid_reg & stage_data_reg[ITEM_W] & ~queue_valid;
+  assign fifo_valid   = stage_valid_reg & ~stage_pass;
 
   // ---------------------------------------------------------------------------
   // Records
@@ -569,7 +576,7 @@ module lroc_evb #(
   // ---------------------------------------------------------------------------
   // The tree unit takes five cycles to pass an item. A region-format event
   // whose header is written while no event is routed through that unit goes
-  // straight from the item FIFO to the packer, which keeps the timing of the
+  // straight from the item queue to the packer, which keeps the timing of the
   // region format. Every other event goes through the unit, so that the items
   // keep their order. The route is decided as the header is written and kept
   // with each queued item.
@@ -581,7 +588,8 @@ module lroc_evb #(
   reg  [         EVENTS_W-1:0] via_events_reg;
   wire                         item_push;
   wire                         item_header;
-  wire [`LROC_ITEM_KIND_W-1:0] queue_kind;
+  wire [           ITEM_W-1:0] direct_data;
+  wire [`LROC_ITEM_KIND_W-1:0] direct_kind;
   wire                         direct;
   wire                         stage_via_header;
   wire [`LROC_PITEM_REC_W-1:0] direct_rec;
@@ -600,10 +608,12 @@ module lroc_evb #(
   assign stage_via_header = stage_valid_reg & fifo_ready & ~stage_data_reg[ITEM_W] &
       (stage_data_reg[`LROC_ITEM_KIND] == `LROC_ITEM_HEADER);
 
-  assign direct = queue_valid & queue_route;
-  assign queue_kind = queue_data[`LROC_ITEM_KIND];
-  assign direct_rec = (queue_kind == `LROC_ITEM_HIT) ?
-      {{PAD_W{1'b0}}, queue_data[`LROC_ITEM_REC]} : {queue_data[`LROC_ITEM_REC], {PAD_W{1'b0}}};
+  assign direct = (queue_valid & queue_route) | stage_bypass;
+  assign stage_pass = stage_bypass & pack_ready;
+  assign direct_data = queue_valid ? queue_data : stage_data_reg[ITEM_W-1:0];
+  assign direct_kind = direct_data[`LROC_ITEM_KIND];
+  assign direct_rec = (direct_kind == `LROC_ITEM_HIT) ?
+      {{PAD_W{1'b0}}, direct_data[`LROC_ITEM_REC]} : {direct_data[`LROC_ITEM_REC], {PAD_W{1'b0}}};
 
   assign tree_in_valid = queue_valid & ~queue_route;
   assign queue_ready = queue_route ? pack_ready : tree_in_ready;
@@ -612,7 +622,7 @@ module lroc_evb #(
   assign tree_out_ready = pack_ready;
   assign pack_valid = direct | tree_out_valid;
   assign pack_data = direct ?
-      {queue_kind, 1'b0, 1'b0, queue_data[`LROC_ITEM_LEN], direct_rec} : tree_out_data;
+      {direct_kind, 1'b0, 1'b0, direct_data[`LROC_ITEM_LEN], direct_rec} : tree_out_data;
 
   // events routed through the tree unit, from header written to trailer out
   assign tree_out_trailer = tree_out_valid & tree_out_ready &
