@@ -22,12 +22,11 @@ start=$SECONDS
 # Peak resident memory in MB of each kind of job, the largest that the runner
 # measured in the suite (build/test/times.txt) with about a tenth added. No
 # full-matrix simulator run is listed now, and the value for one is the 4 GB
-# seen before. A compile job takes one split file, and its value is about twice
-# the largest peak measured (504 MB, trigger table bench), because the largest
-# files of the two-column model were not measured. A job starts only while its
-# peak and those of the running jobs fit in nine tenths of the machine's memory.
+# seen before. A compile job takes one group file of a build. A job starts only
+# while its peak and those of the running jobs fit in nine tenths of the
+# machine's memory.
 mem_verilate=1400         # one verilation, core column unit bench 1,248
-mem_compile=1000          # one C++ compile job, trigger table bench 504
+mem_compile=2500          # one C++ compile job, one group file
 mem_verilator=200         # one Verilator run, target_trailer 161
 mem_sim=1800              # one simulator run on two core columns, 1,641
 mem_sim_matrix=4096       # one simulator run on the full matrix
@@ -117,12 +116,14 @@ export -f peak
 # Verilator builds, one per distinct top, file list and build arguments
 # -----------------------------------------------------------------------------
 # Verilator splits the C++ into files of about this many statements and its
-# functions at this many, whatever the number of slots, so that no one file
-# takes minutes to compile. Its grouping of files is turned off, because with
-# -j 1 it joins all of them into one.
+# functions at this many, and joins the files into a fixed number of groups,
+# whatever the number of slots. Each file then compiles in well under a minute,
+# and the groups save most of the header parsing of hundreds of small files,
+# which took the two-column model's compile from 907 s to 461 s of CPU time.
 split_statements=20000
 split_function=3000
-export split_statements split_function file_limit
+output_groups=32
+export split_statements split_function output_groups file_limit
 
 # Verilator's hierarchical makefile gives each block's verilation as one rule
 # with two targets, so a parallel make can verilate a block twice at once into
@@ -136,7 +137,7 @@ export split_statements split_function file_limit
 verilate_steps() {
   local dir=$1 top=$2 flist=$3 args block extra
   shift 3
-  verilator --cc --exe --main --timing --assert -O2 -j 1 --quiet --output-groups 0 \
+  verilator --cc --exe --main --timing --assert -O2 -j 1 --quiet --output-groups "$output_groups" \
     --output-split "$split_statements" --output-split-cfuncs "$split_function" \
     --x-assign unique --x-initial unique --top-module "$top" --Mdir "$dir" -f "$flist" "$@" ||
     return
