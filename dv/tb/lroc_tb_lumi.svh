@@ -385,6 +385,9 @@ class lroc_lumi;
       end
     end
 
+    if (lroc_report::verbosity > 0 && counts.exists(h))
+      lroc_report::debug($sformatf("lumi model: hit crossing %0d, bunch count %0d, %0d region hits%s", h,
+                                   b, counts[h], (nib == null) ? ", no nibble" : ""));
     if (nib != null) begin
       if (b > nib.top) nib.top = b;
       if (counts.exists(h)) begin

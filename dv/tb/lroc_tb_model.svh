@@ -1016,6 +1016,9 @@ class lroc_model;
         rh = by_crossing[h].items[k];
         if (!rh.stored || rh.owner != null || rh.dropped) continue;
         if (column_masked(rh.ccol)) continue;
+        // stored under a shorter latency, so expired before a LATENCY raise let
+        // a trigger reach back to it
+        if (rh.latency < trig.latency) continue;
         rh.owner = trig;
         rh.offset = h - start;
         trig.hits.push_back(rh);

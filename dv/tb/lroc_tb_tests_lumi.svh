@@ -351,6 +351,12 @@ class lroc_test_lumi_masks extends lroc_lumi_test;
       default: finish_step(n);
     endcase
   endfunction
+
+  virtual function void report();
+    super.report();
+    $display("FIGURE lumi_masks masked_pixel_edges=%0d", env.model.hits_masked);
+    expect_true(env.model.hits_masked >= 100, "too few hits on masked pixels");
+  endfunction
 endclass
 
 // -----------------------------------------------------------------------------
@@ -580,9 +586,13 @@ class lroc_test_lumi_reset extends lroc_lumi_test;
     at = e - 4;
     blackout(at - 60, e + 30);
     // The specification does not give the first crossing whose hits a matrix
-    // reset keeps from being formed, so no hit falls next to the assertion.
+    // reset keeps from being formed. A hit of crossing h is allocated in
+    // h + 2 (section 8.3), so hits of at - 2 and later meet the reset, and no
+    // hit falls there. One region hit in each of the three crossings before
+    // is formed ahead of the reset and must be counted.
     hush_from.push_back(at - 2);
     hush_to.push_back(at + 1);
+    for (int d = 3; d <= 5; d++) env.hit(8 * (d % n_col()) + 2 * (d % 4), 180 - 4 * d, at - d, 2);
     if (periphery) begin
       env.cancel_frames(at - 4, env.command_ready(e));
       env.reset_pulse(1'b1, at, at + 2);
