@@ -904,9 +904,9 @@ class lroc_test_target_lumi extends lroc_lumi_test;
     $display("FIGURE trailer_max=%0d target=%0d from_frame_max=%0d worst_trigger=%0d events=%0d hits=%0d",
              trailer_worst, TARGET, worst_frame, trailer_trigger, env.sb.kept_events.size(),
              env.sb.hits_checked);
-    foreach (env.model.lumi.ended[k]) begin
+    foreach (env.model.lumi.ended[i]) begin
       lroc_lumi_nibble nib;
-      nib = env.model.lumi.ended[k];
+      nib = env.model.lumi.ended[i];
       $display("FIGURE lumi_nibble number=%0d orbits=%0d bins=%0d flags=%b counts=%0d header_crossing=%0d last_block_crossing=%0d readout_crossings=%0d",
                nib.number, nib.orbits, nib.bin_count(), nib.flags[3:0], total_counts(nib), nib.header_at,
                nib.last_block_at, nib.last_block_at - nib.ended_at);
