@@ -564,6 +564,21 @@
   // ---------------------------------------------------------------------------
   // Random
   // ---------------------------------------------------------------------------
+  // A disable or a new k in any cycle of a crossing when no orbit start comes
+  // in the next two, where the crossing from which it applies changes nothing.
+  task automatic any_cycle(bit en, int k);
+    int c = next_start(now);
+    if (c >= 0 && c <= now + 2 || en && !set_enable) begin
+      enable(en);
+      write_k(k);
+    end else begin
+      cycles($urandom_range(0, PHASES - 1));
+      set_enable = en;
+      set_k = k;
+      cyc();
+    end
+  endtask
+
   // Every operation at random times: ORBIT writes, BCRs, matrix-reset marks,
   // enable and disable, k, lane modes, count patterns and periphery resets.
   task automatic test_random();
@@ -579,10 +594,10 @@
       else if (r < 30) sched_bcr(gen_next + $urandom_range(1, 40));
       else if (r < 38) sched_mreset(gen_next + $urandom_range(1, 40), $urandom_range(1, 30));
       else if (r < 48) begin
-        enable(1'b0);
+        any_cycle(1'b0, set_k);
         cycles($urandom_range(1, 400));
         enable(1'b1);
-      end else if (r < 56) write_k($urandom_range(0, 6));
+      end else if (r < 56) any_cycle(set_enable, $urandom_range(0, 6));
       else if (r < 72) begin
         rdy_mode = rdy_e'($urandom_range(0, 5));
         if (rdy_mode == RDY_NEVER && $urandom_range(0, 1)) rdy_mode = RDY_LANE;
