@@ -566,6 +566,8 @@
   // ---------------------------------------------------------------------------
   // A disable or a new k in any cycle of a crossing when no orbit start comes
   // in the next two, where the crossing from which it applies changes nothing.
+  // A register write holds its value for several crossings, so a disable is
+  // held over one count at least before the next enable.
   task automatic any_cycle(bit en, int k);
     int c = next_start(now);
     if (c >= 0 && c <= now + 2 || en && !set_enable) begin
@@ -596,6 +598,8 @@
       else if (r < 48) begin
         any_cycle(1'b0, set_k);
         cycles($urandom_range(1, 400));
+        to_phase(valid_phase);
+        cyc();
         enable(1'b1);
       end else if (r < 56) any_cycle(set_enable, $urandom_range(0, 6));
       else if (r < 72) begin
