@@ -586,7 +586,9 @@
   task automatic test_random();
     int crossings;
     int end_at;
+    int k_max;
     if (!$value$plusargs("crossings=%d", crossings)) crossings = 40000;
+    if (!$value$plusargs("kmax=%d", k_max)) k_max = 6;
     start($urandom_range(4, 5), $urandom_range(16, 64));
     end_at = now + crossings;
     while (now < end_at) begin
@@ -601,7 +603,7 @@
         to_phase(valid_phase);
         cyc();
         enable(1'b1);
-      end else if (r < 56) any_cycle(set_enable, $urandom_range(0, 6));
+      end else if (r < 56) any_cycle(set_enable, $urandom_range(0, k_max));
       else if (r < 72) begin
         rdy_mode = rdy_e'($urandom_range(0, 5));
         if (rdy_mode == RDY_NEVER && $urandom_range(0, 1)) rdy_mode = RDY_LANE;
