@@ -558,6 +558,22 @@
     xings(16 * 70);
     write_k(4);
     wait_nibbles(3);
+
+    // k written just before the count of the orbit start at which the
+    // nibble holds 16 orbits: lowered to 4 it ends there, raised to 5 it goes on
+    for (int j = 0; j < 2; j++) begin
+      int b;
+      wait_readout();
+      write_k(j == 0 ? 5 : 4);
+      while (model.orbits != 16) cyc();
+      b = model.last_start + 16;
+      run_to(b - 1);
+      write_k(j == 0 ? 4 : 5);
+      run_to(b + 1);
+      hand(j == 0 ? model.first == b : model.orbits == 17, $sformatf(
+           "stimulus: k = %0d written before crossing %0d", j == 0 ? 4 : 5, b));
+      wait_nibbles(2);
+    end
     settle();
   endtask
 
