@@ -318,6 +318,9 @@
     xings(70);
     orbit_write_at(30, 18);
     wait_nibbles(4);
+    // the value ORBIT holds written again: marked and flagged all the same
+    orbit_write_at(9, 18);
+    wait_nibbles(2);
     // up at the last crossing before a boundary, down at the first
     sched_orbit(boundary(18), 40);
     wait_nibbles(3);
