@@ -15,7 +15,7 @@ package lroc_lumi_model_pkg;
   localparam int ORBITS_MAX = (1 << 20) - 1;
   localparam int K_MIN = 4;
   // sweep of a bank, and crossings from an enable to the first possible nibble
-  localparam int SWEEP_CYCLES = 2048;
+  localparam int SWEEP_CYCLES = WORDS;
   localparam int FIRST_AFTER = 205;
 
   localparam bit [7:0] BT_HEADER = 8'h55;
@@ -130,7 +130,6 @@ package lroc_lumi_model_pkg;
 
     // readout
     blk_t      exp_q        [$];
-    int        last_take;
 
     // results
     nib_t      sent         [$];
@@ -168,7 +167,6 @@ package lroc_lumi_model_pkg;
       next_number = 0;
       number = 0;
       exp_q.delete();
-      last_take = cycle;
       clear_nibble();
     endfunction
 
@@ -290,7 +288,6 @@ package lroc_lumi_model_pkg;
         return;
       end
       want = exp_q.pop_front();
-      last_take = cycle;
       if (want.word >= 0) n_data++;
       why = block_diff(data, want.data);
       if (why != "")

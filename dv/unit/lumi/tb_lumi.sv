@@ -19,7 +19,7 @@ module tb_lumi;
   localparam int PHASES = `LROC_PHASES;
   localparam int MAX_ERRORS = 20;
   localparam int HITS_MAX = `LROC_REGIONS * `LROC_NCOL_CHIP;
-  // lane 0: a block every 20.625 cycles, a service block in eight at most
+  // lane 0 blocks of 20.625 cycles, eight per service block
   localparam int LANE_BLOCK_X8 = 165;
   localparam int SVC_WINDOW = `LROC_SVC_WINDOW;
   // crossings of count stream generated ahead of the one sent
@@ -112,7 +112,6 @@ module tb_lumi;
   int          hits_max;
   bit          hits_bunch;
   int          bunch_hits     [BINS];
-  int          n_sent;
 
   // lane
   typedef enum int {
@@ -274,9 +273,9 @@ module tb_lumi;
   // ---------------------------------------------------------------------------
   // Block boundaries of lane 0 fall every 20.625 cycles, and a service block
   // may go at a boundary when none went in the seven before. RDY_LANE follows
-  // lane 0: it holds one service block for its next slot and chooses the next
-  // one when the held block goes, or at once when none is held; a register or
-  // monitoring block is chosen instead in other_pct of the choices. RDY_PULSE
+  // lane 0, which holds one service block for its next slot and chooses the
+  // next one when the held block goes, or at once when none is held. A register
+  // or monitoring block is chosen instead in other_pct of the choices. RDY_PULSE
   // and RDY_HOLD offer each slot to the unit itself, for one cycle or until
   // taken, and give other_pct of the slots to other blocks.
   function automatic bit lane_boundary();
@@ -479,7 +478,6 @@ module tb_lumi;
       s_cnt_orbit = x.orbit;
       s_cnt_mreset = x.mreset;
       model.crossing(cycle, now, x);
-      n_sent++;
       if (trace && (x.orbit || x.mreset || x.bcnt == 0))
         $display("trace %0d: crossing %0d bcnt %0d hits %0d orbit %b mreset %b", cycle, now,
                  x.bcnt, x.hits, x.orbit, x.mreset);
@@ -678,7 +676,6 @@ module tb_lumi;
     hits_min = 0;
     hits_max = 400;
     hits_bunch = 1'b0;
-    n_sent = 0;
     rdy_mode = RDY_LANE;
     other_pct = 20;
     ready_pct = 50;

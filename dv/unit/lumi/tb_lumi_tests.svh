@@ -182,10 +182,9 @@
   // Enable and disable during a readout
   // ---------------------------------------------------------------------------
   // Counting is disabled and enabled again at several points of a 33-block
-  // readout; the readout completes, every one of its bins compared, and the
-  // nibbles after the enable start again at number 0.
+  // readout. The readout completes with every one of its bins compared, and
+  // the nibbles after the enable start again at number 0.
   task automatic off_on(int at_left, int off_cycles, string what);
-    int n0 = model.sent.size();
     wait_swap();
     wait_block(at_left);
     hand(model.pending() == at_left, $sformatf("stimulus: %s at %0d blocks left", what,
@@ -250,7 +249,8 @@
     wait_counting();
     wait_nibbles(2);
 
-    // off in the crossing after a swap: the ended nibble is read out
+    // off in the crossing after a swap, which leaves the ended nibble to be
+    // read out
     wait_swap();
     enable(1'b0);
     hand(model.pending() > 0, "stimulus: the nibble ended before the disable is in readout");
@@ -259,8 +259,8 @@
     wait_counting();
     wait_nibbles(2);
 
-    // off from the orbit start that would have ended the nibble, or the
-    // crossing before it: discarded
+    // off from the orbit start that would have ended the nibble, or from the
+    // crossing before it, which discards the nibble
     wait_readout();
     run_to(boundary(64) - 1);
     m = model.sent.size();
@@ -290,7 +290,7 @@
   // ---------------------------------------------------------------------------
   // ORBIT raised from 24 to 60 and lowered from 60 to 20 in mid-nibble, with
   // the count past and below the new end, each followed by nibbles of both
-  // banks; then raised and lowered inside one nibble.
+  // banks, and then raised and lowered inside one nibble.
   task automatic orbit_write_at(int bcnt, int len);
     int c;
     do begin
@@ -318,7 +318,7 @@
     xings(70);
     orbit_write_at(30, 18);
     wait_nibbles(4);
-    // the value ORBIT holds written again: marked and flagged all the same
+    // the value ORBIT holds written again, marked and flagged all the same
     orbit_write_at(9, 18);
     wait_nibbles(2);
     // up at the last crossing before a boundary, down at the first
@@ -346,12 +346,10 @@
     foreach (offsets[i]) begin
       int b;
       int j = offsets[i];
-      int n0;
       wait_readout();
       b = boundary(len);
       sched_bcr(b - j);
       wait_swap();
-      n0 = model.sent.size();
       if (j > 0) begin
         hand(model.first == b - j, $sformatf("stimulus: BCR at B - %0d ends the nibble there", j));
         hand(last_sent().flags[FL_ORBIT], $sformatf("model: BCR at B - %0d flags the nibble", j));
@@ -364,8 +362,8 @@
                                                     -j));
       end
     end
-    // BCRs in four crossings in a row in mid-nibble: orbits of one crossing
-    // add to bin 0 in consecutive crossings
+    // BCRs in four crossings in a row in mid-nibble, whose orbits of one
+    // crossing add to bin 0 in consecutive crossings
     wait_swap();
     xings(100);
     for (int j = 0; j < 4; j++) sched_bcr(gen_next + 3 + j);
