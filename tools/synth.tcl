@@ -27,7 +27,7 @@ array set unit_top {
 }
 set periphery_units {
   lroc_rst lroc_phase lroc_cmd lroc_cfg lroc_trig lroc_mon lroc_evb
-  lroc_stripe lroc_lane lroc_eoc
+  lroc_stripe lroc_lane lroc_eoc lroc_lumi_sum lroc_lumi
 }
 
 if {![info exists unit_top($unit)]} {
@@ -150,4 +150,12 @@ report_design_area > $out_dir/$unit.area.txt
 foreach clock [all_clocks] {
   set name [get_name $clock]
   report_checks -path_count 10 -to $clock > $out_dir/$unit.paths.$name.txt
+}
+
+# The RAM macros are timed by the arcs of their own Liberty file, so the worst
+# paths out of and into them are listed apart.
+set macros [get_cells -quiet -hierarchical -filter "ref_name =~ fakeram*"]
+if {[llength $macros] > 0} {
+  report_checks -path_count 10 -from $macros > $out_dir/$unit.paths.macro_out.txt
+  report_checks -path_count 10 -to $macros > $out_dir/$unit.paths.macro_in.txt
 }

@@ -26,6 +26,9 @@ PATHS = (("end", rf"Endpoint (\S+), slack ({NUM})"),
                   rf"|\s+{NUM}\s+{NUM}\s+input delay and latency"
                   rf"|\s+{NUM}\s+(?:arrival at \S+ \(\S+\)|required)"))
 RECORD = (("bit", r"([^\t]*)(?:\t[^\t]*){5}"), ("skip", r"#.*"))
+MACRO = "fakeram"
+MACRO_ARC = re.compile(rf"\s+({NUM})\s+{NUM} [\^v]\s+\d+\s+{NUM}\s+{NUM}\s+\S+/clk -> \S+ "
+                       rf"\({MACRO}\w*\) \S+")
 ESTIMATE = re.compile(r"\[FLOW-040\] .*the clock of (\d+) ps is "
                       r"(?:met with (\d+) ps to spare|missed by (\d+) ps)")
 
@@ -124,6 +127,27 @@ def main(build, cfg_source, summary):
     out += [f"  {run:<7}{float(match[2] or '-' + match[3]):>9.1f} ps at {match[1]} ps"
             for run, match in zip(RUNS, estimates)]
 
+    # RAM macros, kept as cells and timed by the arcs of their Liberty file,
+    # whose ns are read as ps: a clock-to-output arc under 1 ps or over the
+    # period would be a unit left unconverted
+    macros = {run: sum(cell.startswith(MACRO) for cells in modules_of(build / f"{run}.v").values()
+                       for cell, _, _ in cells) for run in RUNS}
+    macro_slack = {}
+    for run in (run for run in RUNS if macros[run]):
+        for way in ("out", "in"):
+            report = build / f"{run}.paths.macro_{way}.txt"
+            macro_slack[run, way] = min(entry["slack"] for entry in paths_of(report))
+        arcs = {float(match[1]) for line in lines_of(build / f"{run}.paths.macro_out.txt")
+                if (match := MACRO_ARC.fullmatch(line))}
+        if not arcs or not all(1.0 <= arc < 2500.0 for arc in arcs):
+            fail(f"{run}.paths.macro_out.txt: macro clock-to-output arcs {sorted(arcs)} not in ps")
+        out += ["", f"RAM macros of the {run} run (ps)",
+                f"  {macros[run]} instances, clock to read data {max(arcs):.1f} ps",
+                f"  worst slack out of them {macro_slack[run, 'out']:>9.1f}",
+                f"  worst slack into them   {macro_slack[run, 'in']:>9.1f}"]
+    if not macros["chip"]:
+        fail("chip.v: no RAM macro instance")
+
     # area
     region = results["region"]["area"]
     columns = [areas[cell] for unit, cell, _ in top if unit == "lroc_ccol" and cell in areas]
@@ -173,7 +197,8 @@ def main(build, cfg_source, summary):
     text = "\n".join(line.rstrip() for line in out) + "\n"
     summary.write_text(text)
     sys.stdout.write(text)
-    return 1 if faults or any(ranked[clock][0]["slack"] < 0 for clock in CLOCKS) else 0
+    return 1 if faults or any(ranked[clock][0]["slack"] < 0 for clock in CLOCKS) or \
+        any(slack < 0 for slack in macro_slack.values()) else 0
 
 
 # Exit status 1 is a failed check, and 2 a missing report or a line not

@@ -45,12 +45,19 @@ export SIM_RUN SIM_FAIL_RE
 # netlist is then appended, so $(SYN_DIR)/lroc_top.v holds the whole chip.
 SYN_DIR      := $(BUILD)/synth
 SYN_LIB_DIR  := $(FLOW_HOME)/platforms/asap7/lib/NLDM
+
+# The RAM macros come after the cells, because the first file sets the units.
+# The macro's times are in ns and its loads in pF, and gatesyn reads them into
+# the cells' ps and fF.
+SYN_MACRO_LIBS := $(SYN_LIB_DIR)/fakeram7_2048x39.lib
+
 SYN_LIBS     := $(addprefix $(SYN_LIB_DIR)/,                 \
                   asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz     \
                   asap7sc7p5t_INVBUF_RVT_SS_nldm_220122.lib.gz \
                   asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz     \
                   asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib       \
-                  asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz)
+                  asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz) \
+                $(SYN_MACRO_LIBS)
 
 # unit, SDC, netlist of the unit below
 SYN_RUN = TMPDIR=/tmp gatesyn tools/synth.tcl $(1) $(SYN_DIR) $(LIST_chip) $(2) $(3) \
