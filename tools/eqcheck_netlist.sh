@@ -12,7 +12,7 @@ shift 5
 libs=("$@")
 here=$(dirname "$0")
 periphery="lroc_rst lroc_phase lroc_cmd lroc_cfg lroc_trig lroc_mon lroc_evb lroc_stripe"
-periphery+=" lroc_lane lroc_eoc"
+periphery+=" lroc_lane lroc_eoc lroc_lumi_sum lroc_lumi"
 
 # -----------------------------------------------------------------------------
 # Proofs
@@ -31,7 +31,7 @@ case $mode in
       list=$chip_list
       clocks=clk_per
       case $unit in
-        lroc_cfg | lroc_trig | lroc_mon | lroc_evb) list=$layout_list ;;
+        lroc_cfg | lroc_trig | lroc_mon | lroc_evb | lroc_lumi_sum) list=$layout_list ;;
         lroc_rst | lroc_phase | lroc_eoc) clocks=clk_per,clk_bx ;;
       esac
       proofs+=("$unit $list $net/chip.v top - $clocks -")

@@ -47,6 +47,10 @@ if [[ $boxes != - ]]; then
     ref_args+=(--blackbox "$box")
   done
 fi
+# The Liberty files name the RAM macros, which the RTL instances as cells.
+for lib in "${libs[@]}"; do
+  ref_args+=(--lib "$lib")
+done
 for port in ${REMOVED_PORTS:-}; do
   ref_args+=(--remove-port "$port")
 done
