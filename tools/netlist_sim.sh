@@ -32,6 +32,17 @@ run=$(grep -m1 '^RUN ' "$log" | grep -o 'crossings=[0-9]*')
 events=$(grep -m1 '^FIGURES first_block_idle_max' "$log" | grep -o 'events=[0-9]* hits=[0-9]*')
 summary="${run:-crossings not reported}, ${events:-no event figures}"
 
+# A luminosity run must have compared whole nibbles with the model.
+if [[ " $* " == *" +TEST=lumi_"* ]]; then
+  line=$(grep -m1 '^FIGURES lumi_nibbles=' "$log")
+  nibbles=$(grep -o 'lumi_nibbles=[0-9]*' <<< "$line" | cut -d= -f2)
+  bins=$(grep -o 'lumi_bins=[0-9]*' <<< "$line" | cut -d= -f2)
+  hits=$(grep -o 'lumi_hits_counted=[0-9]*' <<< "$line" | cut -d= -f2)
+  [[ -n $nibbles && -n $bins && -n $hits ]] || finish FAIL "no luminosity figures"
+  ((nibbles > 0)) || finish FAIL "no nibble compared"
+  summary+=", $nibbles nibbles with $bins bins and $hits hits compared"
+fi
+
 # The X check must have run and found every output known.
 if [[ " $* " == *" +XCHECK "* ]]; then
   line=$(grep -m1 '^FIGURES xcheck_' "$log")

@@ -187,8 +187,8 @@ NET_SOURCES  := $(wildcard rtl/*.v rtl/*.vh rtl/lib/*.v) $(LIST_chip) $(LIST_lay
                 syn/lroc.sdc syn/lroc_ccol.sdc syn/lroc_region.sdc tools/synth.tcl
 NET_CELL_DIR := $(FLOW_HOME)/platforms/asap7/verilog/stdcell
 NET_CELLS    := $(wildcard $(NET_CELL_DIR)/*RVT*.v) $(NET_CELL_DIR)/empty.v
-NET_CHECKS   := netlist netlist-equiv netlist-test netlist-tree netlist-xstart netlist-upset \
-                netlist-desync netlist-resync
+NET_CHECKS   := netlist netlist-equiv netlist-test netlist-tree netlist-lumi netlist-xstart \
+                netlist-upset netlist-desync netlist-resync
 
 NET_RUN = TMPDIR=/tmp SYN_STAGES=$(abspath $(NET_DIR))/stages \
           gatesyn tools/synth.tcl $(1) $(NET_DIR) $(LIST_layout) $(2) $(3) \
@@ -296,6 +296,15 @@ netlist-tree: $(NET_NETLIST)
 	@bash tools/netlist_sim.sh netlist-tree $(NET_DIR)/sim/tree.log $(NET_TEST_LIMIT) \
 	  $(NET_DIR)/results/netlist-tree.txt -- \
 	  $(NET_SIM) --seed 43 +TEST=tree_offsets +SEED=43 +seed=43
+
+# luminosity counting on, top2_sim_lumi_nibbles_occ3 of dv/tests.list: nibbles
+# of 16 orbits of 64 crossings at three times design occupancy, every bin
+# compared with the model
+netlist-lumi: $(NET_NETLIST)
+	@mkdir -p $(NET_DIR)/results
+	@bash tools/netlist_sim.sh netlist-lumi $(NET_DIR)/sim/lumi.log $(NET_TEST_LIMIT) \
+	  $(NET_DIR)/results/netlist-lumi.txt -- \
+	  $(NET_SIM) --seed 52 +TEST=lumi_nibbles +SEED=52 +seed=52 +OCCUPANCY=3 +ORBIT=64
 
 netlist-xstart: $(NET_NETLIST)
 	@mkdir -p $(NET_DIR)/results
