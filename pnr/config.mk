@@ -37,7 +37,10 @@ export MAX_ROUTING_LAYER = M5
 endif
 
 # The periphery netlist holds the two core columns as empty modules, whose
-# pins become block ports once the design is read.
+# pins become block ports once the design is read. The two luminosity banks
+# are the platform's 2048x39 RAM macro (20.3 x 166.6 um each), which has no
+# layout of its own, so the GDS leaves it empty. The utilization counts the
+# macros, so the die grows for them.
 ifeq ($(DESIGN_NICKNAME),periphery)
 export DESIGN_NAME       = lroc_top
 export CORE_UTILIZATION  = 40
@@ -45,6 +48,10 @@ export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN       = 2
 export PLACE_DENSITY     = 0.60
 export POST_SYNTH_TCL    = $(LAYOUT_DIR)column_ports.tcl
+export ADDITIONAL_LEFS   = $(PLATFORM_DIR)/lef/fakeram7_2048x39.lef
+export ADDITIONAL_LIBS   = $(PLATFORM_DIR)/lib/NLDM/fakeram7_2048x39.lib
+export MACRO_PLACE_HALO  = 2 2
+export GDS_ALLOW_EMPTY   = fake.*
 endif
 
 # The core column is its base logic around 384 copies of the routed region,
