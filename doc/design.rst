@@ -957,6 +957,15 @@ column module. ``pnr/column_ports.tcl`` then gives every column pin that reaches
 block port (``col0_cw_i[3]``, for example), one per net, and removes the 3,072 ``disc_i`` ports,
 which reach no periphery cell. The pixel-facing pins therefore belong to the column.
 
+The periphery also holds the two banks of the luminosity unit, each an instance of the platform's
+RAM macro ``fakeram7_2048x39`` (20.3 x 166.6 um, pins on M4). The flow reads its LEF and Liberty
+file (``ADDITIONAL_LEFS`` and ``ADDITIONAL_LIBS``), and both corners take the same Liberty file,
+because the platform gives the macro no other (0.7 V, 25 C). The macro placer puts both on the
+bottom edge of the die, one in each half, with a halo of 2 um, and the platform's power grid
+joins their M4 pins to its M5 straps. The platform has no layout of the macro, so it is left empty
+in the GDS (``GDS_ALLOW_EMPTY``). The periphery keeps its utilization of 40%, which counts the
+macros, so its die grew from 186.5 to 230.2 um square.
+
 7.2 Constraints
 ---------------
 
@@ -1064,20 +1073,24 @@ the ports that carry both a minimum and a maximum delay, and the worst setup and
 corner. The port delays are read back from the constraints that the flow holds at the end, and
 every port but a clock must have both. ``make pnr`` prints one line per block and check
 and fails on any negative slack, unrouted net or violation, and on a record that is missing or not
-understood. The runs below are of the current RTL (commit ``d87fb32``), one block after the other
-with four cores of a machine that other jobs loaded to between 30 and 45 runnable tasks on 8 cores.
+understood. The runs below are of the release 1.2 RTL (commit ``8c65077``), from one ``make pnr``
+with the periphery first, then the region and the core column, with three cores of a machine that
+other jobs loaded to about 33 runnable tasks on 8 cores.
 
-=========== ======= ============= ====== =============== =========== === ======== ======== ======= =======
-Block       Cells   Die (um)      Time   Routed nets     Ports       DRC Setup WC Setup BC Hold WC Hold BC
-=========== ======= ============= ====== =============== =========== === ======== ======== ======= =======
-Region      1,368   23.0 x 23.0   243 s  1,614/1,614     131/131     0   1411.8   1458.3   62.9    28.6
-Periphery   86,991  181.1 x 181.1 290 s  91,876/91,876   386/386     0   47.0     270.9    65.3    29.3
-Core column 15,113  470.0 x 702.0 955 s  157,339/157,339 10917/10917 0   117.8    296.5    11.1    38.4
-=========== ======= ============= ====== =============== =========== === ======== ======== ======= =======
+=========== ======= ============= ======= =============== =========== === ======== ======== ======= =======
+Block       Cells   Die (um)      Time    Routed nets     Ports       DRC Setup WC Setup BC Hold WC Hold BC
+=========== ======= ============= ======= =============== =========== === ======== ======== ======= =======
+Region      1,363   23.0 x 23.0   123 s   1,604/1,604     132/132     0   1411.8   1458.1   58.1    27.2
+Periphery   94,916  230.2 x 230.2 622 s   100,132/100,132 404/404     0   20.9     261.4    50.4    22.9
+Core column 15,849  470.0 x 702.0 1,948 s 170,599/170,599 10926/10926 0   67.9     291.6    32.0    36.4
+=========== ======= ============= ======= =============== =========== === ======== ======== ======= =======
 
 Cells are counted in the synthesized netlist (for the core column, its base logic beside the 384
-region macros) and slacks are in ps. The time is that of the flow after synthesis, and the region's
-includes its macro views. The periphery first missed setup at WC by 50.0 ps, in a run of earlier
+region macros, and for the periphery, its cells beside the two RAM macros) and slacks are in ps.
+The time is that of the flow after synthesis, and the region's includes its macro views. The core
+column spent 767 s of its time in clock tree synthesis on the loaded machine. The worst WC setup
+paths are a column loss sum port into the monitoring counter in the periphery and the read data
+port ``rdata[6]`` of the core column, whose margin was 117.8 ps in release 1.1. The periphery first missed setup at WC by 50.0 ps, in a run of earlier
 RTL, on the path from the voted latency register through the adder of ``cfg_latency_eff`` to the
 core column's ``latency_eff`` port, and the sum now leaves ``lroc_cfg`` from a register.
 
@@ -1133,7 +1146,10 @@ core column 1), the script makes one port for them, and the routed netlist still
 bus. Bits of that range that appear nowhere in the routed netlist are passed over. ``trim_o`` and
 ``inj_o`` are taken off the reference, because the columns alone drive them and the periphery
 netlist has neither. The periphery has two clocks, so its proof runs with the control rule off, and
-glitches on clocks and resets and the crossings between the clocks are not checked.
+glitches on clocks and resets and the crossings between the clocks are not checked. The two RAM
+macros of the luminosity unit are library cells without a function, so both sides hold them as
+boxes, and they are compared at their pins like the core columns. The reference is written with
+the macro's Liberty file, where the RTL instances the macro by name.
 
 Tie cells, buffers and resized cells are read with their Liberty functions. The flow's netlist
 leaves out the filler, tap and decap cells, which have no function. The results of one run of
@@ -1144,20 +1160,23 @@ three threads on the loaded machine.
 =========== ======= =============================================== ========== =======
 Block       Cells   Proof                                           Result     Time
 =========== ======= =============================================== ========== =======
-Region      1,527   ``lroc_region``                                 Equivalent 1 s
-Core column 129,656 Column base, 384 regions as black boxes         Equivalent 161 s
-Periphery   91,576  Two-column top, 2 core columns as black boxes   Equivalent 33 s
+Region      1,517   ``lroc_region``                                 Equivalent 1 s
+Core column 142,131 Column base, 384 regions as black boxes         Equivalent 119 s
+Periphery   99,687  Two-column top, 2 core columns and 2 RAM macros Equivalent 33 s
+                    as black boxes
 =========== ======= =============================================== ========== =======
 
 The routed core column of the run before the last (2,828 hold cells, 131,907 routed cells) was also
 proved equivalent, in 192 s. The earlier flat column, 616,291 routed cells with its regions, ended
 without a verdict after 2,694 s.
 
-To show that the periphery proof can fail, two copies of its netlist were changed. In the first, bits
+To show that the periphery proof can fail, copies of its netlist were changed. In the first, bits
 0 and 1 of ``cw_i`` at the pins of core column 0 were swapped, and the checker reported the copy not
 equivalent at ``g_col[0].u_ccol.cw_i[0]`` in 254 s. In the second, one ``AND2x2`` cell was made an
 ``OR2x2``, and the checker gave no answer within a budget of 600 s (a failure) and named the changed
-cell as the suspect.
+cell as the suspect. In a third copy, made from the periphery of release 1.2, bits 0 and 1 of
+``addr_in`` were swapped at the macro of bank 0, and the checker reported the copy not equivalent
+at exactly those two pins in 268 s.
 
 8 Netlist checks
 ================
@@ -1194,13 +1213,18 @@ Target                        Check
 ``make netlist-test``         Test ``windows`` with seed 11 (``top2_readout_windows`` on the RTL):
                               windows of two to four crossings, offsets and overlapping windows, with
                               every event checked by the scoreboard against the reference model
+``make netlist-lumi``         Test ``lumi_nibbles`` with seed 52 (``top2_sim_lumi_nibbles_occ3`` on the
+                              RTL): luminosity counting on with nibbles of 16 orbits of 64 crossings
+                              at three times design occupancy beside triggers and readout, every bin
+                              of every nibble compared with the model, and at least one nibble
 ``make netlist-xstart``       Test ``smoke`` with seed 1 and ``+XCHECK``: every bit of ``busy_o``,
                               ``lane_o``, ``trim_o`` and ``inj_o`` is checked for X or Z at each falling
                               ``clk_per`` edge from crossing E to the end of the test
 ``make netlist-upset``        Test ``scrub`` with seed 14 (``top2_err_scrub`` on the RTL): one copy of
                               each of the 18 voted registers is upset in mid-traffic, then two copies
                               of ``INJ_WIDTH``, and the register values and the correction count are
-                              read back and compared with the model
+                              read back and compared with the model (``LUMI_CTRL``, the nineteenth
+                              voted register, is not upset)
 ``make netlist-desync``       Test ``desync`` with seed 12 (``top2_err_desync`` on the RTL): the stamp
                               of one region is moved by 37 in mid-traffic, and the hits that the
                               resync drops in that region are counted and compared with the model
@@ -1233,29 +1257,33 @@ RTL run.
 8.3 Results
 -----------
 
-The results of one run of ``make netlist-checks`` from an empty build folder on the current RTL are
-listed below. It took 26.2 minutes with three threads on a machine loaded by other jobs. The two
-stamp upset checks were added after that run and were run alone on the same netlist. A second run
-of ``make netlist-checks`` on that netlist, with all seven checks and no new synthesis, passed every
-one with the same figures in 31.6 minutes, where the equivalence took 570 s and the resync run 990 s
-beside heavier jobs. Times are wall times.
+The results of one run of ``make netlist-checks`` from an empty build folder on the release 1.2
+RTL (commit ``8c65077``) are listed below. It took 36.3 minutes with four threads on a machine
+loaded by other jobs, beside a layout run. Times are wall times.
 
 ====================== ======= =========================================================== ========
 Check                  Result  Figures                                                     Time
 ====================== ======= =========================================================== ========
-Synthesis              Pass    1,173,156 cells: 122,532 outside the regions and 768         303 s
-                               regions of 1,368 cells; worst setup slack of the chip run
-                               +157.0 ps
-Equivalence            Pass    Region, 1,368 cells (8 s); chip run with 768 regions as      1,070 s
-                               black boxes (1,062 s)
-Top-level test         Pass    1,025 crossings, 24 events, 57 hits                          20 s
-Start from X           Pass    Every output known in 4,095 ``clk_per`` cycles from          11 s
+Synthesis              Pass    1,179,049 cells: 132,265 outside the regions and 768         361 s
+                               regions of 1,363 cells; worst setup slack of the chip run
+                               +181.6 ps
+Equivalence            Pass    Region, 1,363 cells (5 s); chip run with 768 regions and     1,176 s
+                               the 2 RAM macros as black boxes (1,171 s)
+Top-level test         Pass    1,025 crossings, 24 events, 57 hits                          46 s
+Tree format test       Pass    1,569 crossings, 22 events, 236 hits                         41 s
+Luminosity test        Pass    4,413 crossings, 3 nibbles with 192 bins and 2,677 counted   55 s
+                               hits compared, 103 events, 69 hits read out
+Start from X           Pass    Every output known in 4,095 ``clk_per`` cycles from          8 s
                                crossing 4 (414 crossings), and unknown in the first 11
                                cycles
-Copy upsets            Pass    516 copy flops named; 1,454 crossings, 31 events, 15 hits    168 s
-Stamp upset            Pass    9 stamp flops named; 2,130 crossings, 52 events, 52 hits     170 s
-Stamp upset, resync    Pass    9 stamp flops named; 4,558 crossings, 30 events, 30 hits     291 s
+Copy upsets            Pass    534 copy flops named; 1,454 crossings, 31 events, 15 hits    98 s
+Stamp upset            Pass    9 stamp flops named; 2,130 crossings, 52 events, 52 hits     137 s
+Stamp upset, resync    Pass    9 stamp flops named; 4,558 crossings, 30 events, 30 hits     253 s
 ====================== ======= =========================================================== ========
+
+In the luminosity test the netlist's two RAM macros run on the project's own model of the macro
+(``dv/models/fakeram7_2048x39.v``), whose words start unknown like every register of the netlist
+and are cleared by the sweep after the periphery reset.
 
 ``make netlist-equiv-units`` was not run on the current RTL. Its last run, before the register on
 the effective latency and the builder's change to the trailer's matrix-reset flag, passed all 13

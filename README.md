@@ -169,15 +169,22 @@ below.
 
 | Clock | Worst setup slack | Run |
 |---|---|---|
-| `clk_per` (2,500 ps) | +81.3 ps | chip |
-| `clk_bx` (25,000 ps) | +199.4 ps | core column |
+| `clk_per` (2,500 ps) | +87.7 ps | chip |
+| `clk_bx` (25,000 ps) | +207.3 ps | core column |
 
-The figures come from `make synth` on the release 1.1 RTL (commit `367d70b`). The worst `clk_per`
-path still runs from the trigger table's event count base to the released event count
-(`u_trig/rel_evcnt_reg`), a 32-bit add of 43 logic levels, whose logic is as in release 1.0, where it
-had +101.8 ps. Runs of different RTL have moved this path by up to 38 ps before, and by 20 ps here.
-The next paths (+138.7 ps) run from the builder's current column to the end-of-column marker heads.
-The tree format first failed `clk_per` by up to 450 ps on the chip, from the column walk's decode
+The figures come from `make synth` on the release 1.2 RTL (commit `8c65077`), which took 127 s
+with four threads on a machine loaded by other jobs. The two luminosity banks are the
+platform's RAM macro `fakeram7_2048x39`, kept as cells in the netlist and timed by the arcs of their
+own Liberty file, whose ns the synthesis reads as the cells' ps (218 ps from clock to read data, 50
+ps of setup). The worst path out of a macro, to the readout FIFO, has +2,139.9 ps, and the worst path
+into one, from the sweep state to the address pins, +1,703.0 ps. The worst `clk_per` paths now run
+from the builder's current column to the end-of-column marker heads (30 logic levels), which had
++138.7 ps in release 1.1. The trigger table's path from the event count base to the released event
+count, the worst path of release 1.1 (+81.3 ps), is no longer among the ten worst. Runs of different
+RTL have moved such paths by up to 51 ps. The synthesis estimate of the layout (note FLOW-040) calls
+the core column run 53 ps short, on the path from the drain tag register to the region pins, which
+it charges with the budget of a module built apart, and the routed column met WC with +67.9 ps (see
+below). The tree format first failed `clk_per` by up to 450 ps on the chip, from the column walk's decode
 of the current column's head through the item FIFO's write and from the packer's ready through the
 encoder stages. The builder now writes its items through a stage register whose data follows the
 state alone, row-end items are written from a pending flag, and the encoder takes its input through
@@ -195,20 +202,23 @@ below.
 
 | Unit | Instances | Area each (um2) | Total (um2) |
 |---|---|---|---|
-| `lroc_region` | 12,288 | 180.3 | 2,216,018 |
-| `lroc_ccol` without regions | 32 | 2,001.2 | 64,039 |
+| `lroc_region` | 12,288 | 179.9 | 2,210,464 |
+| `lroc_ccol` without regions | 32 | 2,125.1 | 68,004 |
 | `lroc_eoc` | 32 | 3,298.3 | 105,545 |
-| `lroc_trig` | 1 | 4,003.2 | 4,003 |
-| `lroc_lane` | 4 | 328.6 | 1,314 |
-| `lroc_mon` | 1 | 839.2 | 839 |
-| `lroc_evb` with `lroc_evb_tree` | 1 | 1,490.8 | 1,491 |
-| `lroc_cfg` | 1 | 397.8 | 398 |
-| `lroc_cmd` | 1 | 93.0 | 93 |
-| `lroc_stripe`, `lroc_phase`, `lroc_rst`, top-level cells | 1 each | | 31 |
-| Whole chip | | | 2,393,771 |
+| `lroc_lumi` with its two RAM macros | 1 | 6,990.0 | 6,990 |
+| `lroc_trig` | 1 | 4,003.7 | 4,004 |
+| `lroc_evb` with `lroc_evb_tree` | 1 | 1,489.6 | 1,490 |
+| `lroc_lane` | 4 | 329.0 | 1,316 |
+| `lroc_mon` | 1 | 864.1 | 864 |
+| `lroc_cfg` | 1 | 407.5 | 408 |
+| `lroc_lumi_sum` | 1 | 297.0 | 297 |
+| `lroc_cmd` | 1 | 93.5 | 94 |
+| `lroc_stripe`, `lroc_phase`, `lroc_rst`, top-level cells | 1 each | | 32 |
+| Whole chip | | | 2,399,505 |
 
-The netlist check of `make synth` finds 519 copy flops for the 173 bits of the 18 voted registers,
-three for each bit (`MODE` now has two bits).
+The two macros take 6,707.7 um2 of `lroc_lumi`, and its logic 282.2 um2. The core column base grew
+by 123.9 um2 with the hit sum. The netlist check of `make synth` finds 534 copy flops for the 178
+bits of the 19 voted registers, three for each bit.
 
 ### Protocol models and proofs
 
@@ -232,9 +242,10 @@ a concurrent assertion of its bound checker, which runs in the simulator.
 ### Layout
 
 `make pnr` lays out the two-column build in three blocks, because its matrix holds about 1.1 million
-cells: the region (1,368 cells), the core column, and the periphery (92,418 cells) as the
-two-column top with both core columns cut out at their pins. The routed region is also a hard macro,
-and the core column is its base logic (15,113 cells) around an array of 384 copies of that macro.
+cells: the region (1,363 cells), the core column, and the periphery (94,916 cells and the two RAM
+macros of the luminosity banks) as the two-column top with both core columns cut out at their pins.
+The routed region is also a hard macro, and the core column is its base logic (15,849 cells) around
+an array of 384 copies of that macro.
 The column's 10,752 pixel-facing ports are placed as pins on M7 over the region macros that they
 join, as the pixel front ends sit over their regions on the chip, and its other ports sit on the
 middle of the bottom edge, which faces the periphery. All three blocks come from one config
@@ -245,43 +256,50 @@ in ps.
 
 | Block | Cells | Die (um) | Routed nets | Router violations | Setup WC | Setup BC | Hold WC | Hold BC |
 |---|---|---|---|---|---|---|---|---|
-| Region | 1,368 | 23.0 x 23.0 | 1,614 of 1,614 | 0 | +1,411.8 | +1,458.3 | +62.9 | +28.6 |
-| Periphery | 92,418 | 186.5 x 186.5 | 98,276 of 98,276 | 0 | +12.4 | +262.8 | +50.1 | +25.3 |
-| Core column | 15,113 and 384 regions | 470.0 x 702.0 | 157,339 of 157,339 | 0 | +117.8 | +296.5 | +11.1 | +38.4 |
+| Region | 1,363 | 23.0 x 23.0 | 1,604 of 1,604 | 0 | +1,411.8 | +1,458.1 | +58.1 | +27.2 |
+| Periphery | 94,916 and 2 RAM macros | 230.2 x 230.2 | 100,132 of 100,132 | 0 | +20.9 | +261.4 | +50.4 | +22.9 |
+| Core column | 15,849 and 384 regions | 470.0 x 702.0 | 170,599 of 170,599 | 0 | +67.9 | +291.6 | +32.0 | +36.4 |
 
-The region and core column rows come from `make pnr-region` and `make pnr-ccol` on the RTL at commit
-`d87fb32`, and the RTL of both blocks is unchanged since. The periphery row comes from
-`make pnr-periphery` on the release 1.1 RTL (commit `367d70b`), which added the tree unit, with three
-cores on a machine loaded by other jobs. The layout summary script passed every check on all three.
-The flow took 243 s for the region (with its macro views), 955 s for the core column and 301 s for
-the periphery. The periphery's WC setup margin fell from +47.0 ps to +12.4 ps with the tree unit. Every port of each block carries a minimum and a maximum delay. In the core column the
-minimum delay of each discriminator input counts from the clock at its own region, and the ports on
-`clk_per` count from the clock at the column base, because the column's own clock tree (610 to 1,139
-ps at WC) would otherwise use up the 500 ps that the column keeps of their windows. The chip's clock
+The rows come from one `make pnr` on the release 1.2 RTL (commit `8c65077`), with the periphery
+first, then the region and the core column, each with three cores on a machine loaded by other jobs
+(about 33 runnable tasks on 8 cores). The layout summary script passed every check on all three.
+The flow took 622 s for the periphery, 123 s for the region (with its macro views) and 1,948 s for
+the core column, of which 767 s went to its clock tree. The two RAM macros (20.3 x 166.6 um each)
+sit on the bottom edge of the periphery, and its die grew from 186.5 um square to 230.2 um at the
+same utilization of 40%. Both corners time the macros with the platform's only Liberty file of them,
+which is characterized at 0.7 V and 25 C, so their arcs are not those of WC or BC. The worst WC
+setup path of the periphery runs from a column loss sum port into the monitoring counter, and that
+of the core column ends at its read data port (`rdata[6]`), which had +117.8 ps in release 1.1.
+Every port of each block carries a minimum and a maximum delay. In the core column the minimum delay
+of each discriminator input counts from the clock at its own region, and the ports on `clk_per`
+count from the clock at the column base, because the column's own clock tree (610 to 1,139 ps at WC
+in release 1.1) would otherwise use up the 500 ps that the column keeps of their windows. The chip's clock
 distribution must therefore reach the column's registers when it reaches the periphery's (see the
-known issues). `make pnr-equiv` then proved the routed region (1,527 cells, 1 s) and the routed core
-column base with its 384 region macros compared at their pins (129,656 cells, 161 s) equal to their
-RTL on that commit, and `make pnr-equiv PNR_BLOCKS=periphery` proved the routed periphery of release
-1.1 with both core columns compared at their pins (97,944 cells, 57 s). Section 7 of `doc/design.rst` gives the method, the constraints, the attempts and the
-checks.
+known issues). `make pnr-equiv` then proved all three routed blocks equal to their RTL in 156 s:
+the region (1,517 cells, 1 s), the core column base with its 384 region macros compared at their
+pins (142,131 cells, 119 s), and the periphery with both core columns and both RAM macros compared
+at their pins (99,687 cells, 33 s). Section 7 of `doc/design.rst` gives the method, the
+constraints, the attempts and the checks.
 
 ### Netlist checks
 
 `make netlist-checks` synthesizes the two-column build as `make synth` does the chip and checks the
-netlist. The figures below come from one run on the release 1.1 RTL (commit `367d70b`) with
-`NPROC=3` on a machine loaded by other jobs (synthesis 114 s, equivalence 637 s). Synthesis gives
-1,178,707 cells, with +182.1 ps of `clk_per` slack in its chip run. In an earlier run, a run of
+netlist. The figures below come from one run on the release 1.2 RTL (commit `8c65077`) with
+`NPROC=4` on a machine loaded by other jobs, which passed all nine checks in 36.3 minutes (synthesis
+361 s, equivalence 1,176 s). Synthesis gives 1,179,049 cells, with +181.6 ps of `clk_per` slack in
+its chip run. In an earlier run, a run of
 `top2_err_desync` with the stamp forced to its own value failed at the two reads of column 1's loss
 count, so that check sees the upset.
 
 | Check | Result | Target |
 |---|---|---|
-| Equivalence with the RTL: the region, and the rest with the 768 regions compared at their pins | equivalent (1 s and 636 s) | `make netlist-equiv` |
-| Equivalence unit by unit: region, core column and each periphery unit | 13 of 13 equivalent on an earlier RTL, not run on the current one | `make netlist-equiv-units` |
+| Equivalence with the RTL: the region, and the rest with the 768 regions and the 2 RAM macros compared at their pins | equivalent (5 s and 1,171 s) | `make netlist-equiv` |
+| Equivalence unit by unit: region, core column and each periphery unit | 13 of 13 equivalent on an earlier RTL, not run on release 1.2 (now 15 proofs) | `make netlist-equiv-units` |
 | `top2_readout_windows` run on the netlist with the PDK's cell models | passed, 24 events in 1,025 crossings | `make netlist-test` |
 | `top2_tree_offsets` run on the netlist, tree format with 110-bit records and four offsets in a row | passed, 22 events with 236 hits in 1,569 crossings | `make netlist-tree` |
+| `top2_sim_lumi_nibbles_occ3` run on the netlist, luminosity counting on with 64-crossing orbits at three times design occupancy | passed, 3 nibbles with 192 bins and 2,677 counted hits equal to the model's in 4,413 crossings | `make netlist-lumi` |
 | Start from unknown values: `busy_o`, `lane_o`, `trim_o` and `inj_o` known from the first crossing after reset | passed, every output known in 4,095 `clk_per` cycles from crossing 4 | `make netlist-xstart` |
-| One copy of each of the 18 voted registers upset in mid-traffic, then two copies of one | corrected and counted as the model predicts | `make netlist-upset` |
+| One copy of each of the 18 voted registers of release 1.1 upset in mid-traffic (not `LUMI_CTRL`), then two copies of one | corrected and counted as the model predicts | `make netlist-upset` |
 | `top2_err_desync` run on the netlist, with the stamp of one region moved through its flops | passed, 2,130 crossings, the hits dropped at the resync counted as the model predicts | `make netlist-desync` |
 | `top2_err_desync_resync` run on the netlist, the same upset read after a whole sweep of the stamp check | passed, 4,558 crossings, desync status and count as the model predicts | `make netlist-resync` |
 
@@ -476,8 +494,14 @@ Every feature not yet built, test not yet passing and check not yet run is liste
   only 100 ps of margin by that estimate. The injection strobe has no balanced distribution across
   the chip yet.
 - The synthesis tool's estimate of the layout shows the core column run missing `clk_per` by 53 ps at
-  its ports, where the timing report of the same run shows +398.3 ps and the routed column +117.8 ps
-  at WC.
+  its ports, where the timing report of the same run shows +398.3 ps and the routed column +67.9 ps
+  at WC (+117.8 ps in release 1.1).
+- The RAM macro of the luminosity banks has one Liberty file in the platform, characterized at
+  0.7 V and 25 C, which synthesis (SS) and both layout corners (WC and BC) use as it is, so the
+  macro's clock-to-output, setup and hold times are not those of the corners. The platform has no
+  layout of the macro either, so it is empty in the periphery's GDS.
+- `make netlist-upset` upsets the 18 voted registers of release 1.1 but not `LUMI_CTRL`, because the
+  testbench's upset table does not list it.
 - `bash .ci/run` has not been timed on the idle 8-core machine for release 1.1, against the
   30-minute aim. Its run of the suite section on six cores shared with synthesis, layout and netlist
   checks took about 34 minutes over all stages (tests 1,708 s), and on two cores it took 73 minutes.
