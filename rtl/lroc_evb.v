@@ -188,10 +188,11 @@ module lroc_evb #(
   wire [    ITEM_W-1:0] queue_data;
   wire                  queue_route;
   wire                  queue_ready;
-  // the builder uses the ready flag only
-  /* verilator lint_off UNUSEDSIGNAL */
   wire [ITEM_FIFO_AW:0] item_level;
-  /* verilator lint_on UNUSEDSIGNAL */
+  wire                  queue_push;
+  wire                  queue_pop;
+  wire                  queue_last;
+  reg                   queue_held_reg;
 
   assign item_ready = ~stage_valid_reg | fifo_ready;
 
@@ -225,10 +226,26 @@ module lroc_evb #(
       .level  (item_level)
   );
 
-  assign queue_route  = queue_word[ITEM_W];
-  assign queue_data   = queue_word[ITEM_W-1:0];
-  assign stage_bypass = stage_valid_reg & stage_data_reg[ITEM_W] & ~queue_valid;
-  assign fifo_valid   = stage_valid_reg & ~stage_pass;
+  assign queue_route = queue_word[ITEM_W];
+  assign queue_data = queue_word[ITEM_W-1:0];
+  assign stage_bypass = stage_valid_reg & stage_data_reg[ITEM_W] & ~queue_held_reg;
+  assign fifo_valid = stage_valid_reg & ~stage_pass;
+
+  // Queue not empty, as a flop of its own
+  // The FIFO's valid flag is decoded from its level and would select every
+  // bit of the direct item, which missed the clock into the packer. This flop
+  // holds the same flag, set and cleared by the FIFO's push and pop.
+  assign queue_push = fifo_valid & fifo_ready;
+  assign queue_pop = queue_valid & queue_ready;
+  assign queue_last = (item_level == {{ITEM_FIFO_AW{1'b0}}, 1'b1});
+
+  always @(posedge clk_per) begin
+    if (rst_per) begin
+      queue_held_reg <= 1'b0;
+    end else begin
+      queue_held_reg <= queue_push | (queue_held_reg & ~(queue_pop & queue_last));
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // Records
@@ -608,9 +625,9 @@ module lroc_evb #(
   assign stage_via_header = stage_valid_reg & fifo_ready & ~stage_data_reg[ITEM_W] &
       (stage_data_reg[`LROC_ITEM_KIND] == `LROC_ITEM_HEADER);
 
-  assign direct = (queue_valid & queue_route) | stage_bypass;
+  assign direct = (queue_held_reg & queue_route) | stage_bypass;
   assign stage_pass = stage_bypass & pack_ready;
-  assign direct_data = queue_valid ? queue_data : stage_data_reg[ITEM_W-1:0];
+  assign direct_data = queue_held_reg ? queue_data : stage_data_reg[ITEM_W-1:0];
   assign direct_kind = direct_data[`LROC_ITEM_KIND];
   assign direct_rec = (direct_kind == `LROC_ITEM_HIT) ?
       {{PAD_W{1'b0}}, direct_data[`LROC_ITEM_REC]} : {direct_data[`LROC_ITEM_REC], {PAD_W{1'b0}}};
