@@ -26,6 +26,8 @@ module lroc_evb_chk #(
     input wire                              item_ready,
     input wire                              tree_event,
     input wire                              direct,
+    input wire                              queue_valid,
+    input wire                              queue_held,
     input wire                              tree_out_valid,
     input wire                              block_valid,
     input wire                              block_ready,
@@ -205,6 +207,7 @@ module lroc_evb_chk #(
       assert (hdr_open == (hdr_taken_reg & ~waiting_reg));
       assert (!row_end_push || tree_event);
       assert (!(direct && tree_out_valid));
+      assert (queue_held == queue_valid);
     end
   end
 `else
@@ -235,6 +238,10 @@ module lroc_evb_chk #(
   assert property (@(posedge clk_per) disable iff (check_off)
       (s_mk_ready & ~s_mk_valid) == {N_COL{1'b0}})
   else $error("marker pop without a marker");
+
+  a_queue_held :
+  assert property (@(posedge clk_per) disable iff (check_off) queue_held == queue_valid)
+  else $error("item queue flop disagrees with the queue's own valid flag");
 
   a_item_room :
   assert property (@(posedge clk_per) disable iff (check_off) !item_valid || item_ready)
@@ -339,6 +346,8 @@ bind lroc_evb lroc_evb_chk #(
     .item_ready    (item_ready),
     .tree_event    (tree_reg),
     .direct        (direct),
+    .queue_valid   (queue_valid),
+    .queue_held    (queue_held_reg),
     .tree_out_valid(tree_out_valid),
     .block_valid   (u_pack.block_valid),
     .block_ready   (u_pack.block_ready),
