@@ -243,7 +243,10 @@ event whose header is written while that count is zero goes straight to the pack
 register while the item FIFO is empty and from the FIFO otherwise. Its items thus reach the packer in
 the cycle after the walk writes them, as in release 1.0. The cycle matters because a lane picks its
 next block only at phase 7 and an idle lane picks about every other crossing, so one cycle more can
-delay a first block by two crossings. Every other event goes through the unit, which keeps the items
+delay a first block by two crossings. The choice between stage register and FIFO is made by a flop
+that holds the FIFO's valid flag, set by its push and cleared by the pop of its last item, because
+the flag decoded from the FIFO's level missed ``clk_per`` into the packer by 41.2 ps in synthesis.
+``lroc_evb_chk`` asserts that the flop equals the FIFO's own flag. Every other event goes through the unit, which keeps the items
 in order and delays a region-format event by five cycles. The route is stored with each item in the
 stage register and the FIFO. The next event is taken only after the previous
 trailer has been placed, so no header waits uncounted in the stage when a route is decided.

@@ -169,19 +169,22 @@ below.
 
 | Clock | Worst setup slack | Run |
 |---|---|---|
-| `clk_per` (2,500 ps) | +87.7 ps | chip |
+| `clk_per` (2,500 ps) | +115.6 ps | chip |
 | `clk_bx` (25,000 ps) | +207.3 ps | core column |
 
-The figures come from `make synth` on the release 1.2 RTL (commit `8c65077`), which took 127 s
+The figures come from `make synth` on the release 1.2 RTL (commit `8843aea`), which took 119 s
 with four threads on a machine loaded by other jobs. The two luminosity banks are the
 platform's RAM macro `fakeram7_2048x39`, kept as cells in the netlist and timed by the arcs of their
 own Liberty file, whose ns the synthesis reads as the cells' ps (218 ps from clock to read data, 50
 ps of setup). The worst path out of a macro, to the readout FIFO, has +2,139.9 ps, and the worst path
-into one, from the sweep state to the address pins, +1,703.0 ps. The worst `clk_per` paths now run
-from the builder's current column to the end-of-column marker heads (30 logic levels), which had
-+138.7 ps in release 1.1. The trigger table's path from the event count base to the released event
-count, the worst path of release 1.1 (+81.3 ps), is no longer among the ten worst. Runs of different
-RTL have moved such paths by up to 51 ps. The synthesis estimate of the layout (note FLOW-040) calls
+into one, from the sweep state to the address pins, +1,703.0 ps. The worst `clk_per` path still
+runs from the trigger table's event count base to the released event count (`u_trig/rel_evcnt_reg`),
+a 32-bit add of 43 logic levels (+81.3 ps in release 1.1), and the next paths (+147.8 ps) from the
+builder's current column to the end-of-column marker heads. The builder's bypass of its item queue
+for region-format events first missed `clk_per` by 41.2 ps in the chip run, from the queue's level
+through the choice of the direct item into the packer's record (`u_pack.rec_data_reg[34]`, 26 logic
+levels). The choice is now made by a flop that holds the queue's valid flag, set and cleared by its
+push and pop, and the bound checker asserts that it equals the queue's own flag. The synthesis estimate of the layout (note FLOW-040) calls
 the core column run 53 ps short, on the path from the drain tag register to the region pins, which
 it charges with the budget of a module built apart, and the routed column met WC with +67.9 ps (see
 below). The tree format first failed `clk_per` by up to 450 ps on the chip, from the column walk's decode
@@ -204,17 +207,17 @@ below.
 |---|---|---|---|
 | `lroc_region` | 12,288 | 179.9 | 2,210,464 |
 | `lroc_ccol` without regions | 32 | 2,125.1 | 68,004 |
-| `lroc_eoc` | 32 | 3,298.3 | 105,545 |
+| `lroc_eoc` | 32 | 3,298.4 | 105,548 |
 | `lroc_lumi` with its two RAM macros | 1 | 6,990.0 | 6,990 |
-| `lroc_trig` | 1 | 4,003.7 | 4,004 |
-| `lroc_evb` with `lroc_evb_tree` | 1 | 1,489.6 | 1,490 |
+| `lroc_trig` | 1 | 4,003.4 | 4,003 |
+| `lroc_evb` with `lroc_evb_tree` | 1 | 1,496.5 | 1,497 |
 | `lroc_lane` | 4 | 329.0 | 1,316 |
 | `lroc_mon` | 1 | 864.1 | 864 |
 | `lroc_cfg` | 1 | 407.5 | 408 |
 | `lroc_lumi_sum` | 1 | 297.0 | 297 |
 | `lroc_cmd` | 1 | 93.5 | 94 |
 | `lroc_stripe`, `lroc_phase`, `lroc_rst`, top-level cells | 1 each | | 32 |
-| Whole chip | | | 2,399,505 |
+| Whole chip | | | 2,399,515 |
 
 The two macros take 6,707.7 um2 of `lroc_lumi`, and its logic 282.2 um2. The core column base grew
 by 123.9 um2 with the hit sum. The netlist check of `make synth` finds 534 copy flops for the 178
