@@ -45,12 +45,19 @@ export SIM_RUN SIM_FAIL_RE
 # netlist is then appended, so $(SYN_DIR)/lroc_top.v holds the whole chip.
 SYN_DIR      := $(BUILD)/synth
 SYN_LIB_DIR  := $(FLOW_HOME)/platforms/asap7/lib/NLDM
+
+# The RAM macros come after the cells, because the first file sets the units.
+# The macro's times are in ns and its loads in pF, and gatesyn reads them into
+# the cells' ps and fF.
+SYN_MACRO_LIBS := $(SYN_LIB_DIR)/fakeram7_2048x39.lib
+
 SYN_LIBS     := $(addprefix $(SYN_LIB_DIR)/,                 \
                   asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz     \
                   asap7sc7p5t_INVBUF_RVT_SS_nldm_220122.lib.gz \
                   asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz     \
                   asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib       \
-                  asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz)
+                  asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz) \
+                $(SYN_MACRO_LIBS)
 
 # unit, SDC, netlist of the unit below
 SYN_RUN = TMPDIR=/tmp gatesyn tools/synth.tcl $(1) $(SYN_DIR) $(LIST_chip) $(2) $(3) \
@@ -180,8 +187,8 @@ NET_SOURCES  := $(wildcard rtl/*.v rtl/*.vh rtl/lib/*.v) $(LIST_chip) $(LIST_lay
                 syn/lroc.sdc syn/lroc_ccol.sdc syn/lroc_region.sdc tools/synth.tcl
 NET_CELL_DIR := $(FLOW_HOME)/platforms/asap7/verilog/stdcell
 NET_CELLS    := $(wildcard $(NET_CELL_DIR)/*RVT*.v) $(NET_CELL_DIR)/empty.v
-NET_CHECKS   := netlist netlist-equiv netlist-test netlist-tree netlist-xstart netlist-upset \
-                netlist-desync netlist-resync
+NET_CHECKS   := netlist netlist-equiv netlist-test netlist-tree netlist-lumi netlist-xstart \
+                netlist-upset netlist-desync netlist-resync
 
 NET_RUN = TMPDIR=/tmp SYN_STAGES=$(abspath $(NET_DIR))/stages \
           gatesyn tools/synth.tcl $(1) $(NET_DIR) $(LIST_layout) $(2) $(3) \
@@ -289,6 +296,15 @@ netlist-tree: $(NET_NETLIST)
 	@bash tools/netlist_sim.sh netlist-tree $(NET_DIR)/sim/tree.log $(NET_TEST_LIMIT) \
 	  $(NET_DIR)/results/netlist-tree.txt -- \
 	  $(NET_SIM) --seed 43 +TEST=tree_offsets +SEED=43 +seed=43
+
+# luminosity counting on, top2_sim_lumi_nibbles_occ3 of dv/tests.list: nibbles
+# of 16 orbits of 64 crossings at three times design occupancy, every bin
+# compared with the model
+netlist-lumi: $(NET_NETLIST)
+	@mkdir -p $(NET_DIR)/results
+	@bash tools/netlist_sim.sh netlist-lumi $(NET_DIR)/sim/lumi.log $(NET_TEST_LIMIT) \
+	  $(NET_DIR)/results/netlist-lumi.txt -- \
+	  $(NET_SIM) --seed 52 +TEST=lumi_nibbles +SEED=52 +seed=52 +OCCUPANCY=3 +ORBIT=64
 
 netlist-xstart: $(NET_NETLIST)
 	@mkdir -p $(NET_DIR)/results
