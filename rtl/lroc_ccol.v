@@ -361,18 +361,14 @@ module lroc_ccol (
     end
   end
 
+  // The hit sum takes no reset, so that the hits that the regions formed
+  // before a matrix reset still reach the periphery. Regions in reset give no
+  // pulse, so the stages hold zeros two crossings into either reset.
   always @(posedge clk_bx) begin
-    if (rst_any_bx) begin
-      for (i = 0; i < GROUPS; i = i + 1) begin
-        hit_part_reg[i] <= {HIT_PART_W{1'b0}};
-      end
-      hit_sum_reg <= {HITS_W{1'b0}};
-    end else begin
-      for (i = 0; i < GROUPS; i = i + 1) begin
-        hit_part_reg[i] <= hit_part_next[i];
-      end
-      hit_sum_reg <= hit_total_next;
+    for (i = 0; i < GROUPS; i = i + 1) begin
+      hit_part_reg[i] <= hit_part_next[i];
     end
+    hit_sum_reg <= hit_total_next;
   end
 
   assign hit_sum = hit_sum_reg;
