@@ -40,17 +40,17 @@ module lroc_ccol_chk (
   reg               mk_write_reg;
   reg [COUNT_W-1:0] hits_reg;
 
-  // region hit pulses of the two crossings before
+  // Region hit pulses of the two crossings before. Like the column's hit sum
+  // they pass through a reset, so they agree from the second edge on.
   reg [`LROC_COL_HITS_W-1:0] pulses_reg[0:1];
+  /* verilator lint_off PROCASSINIT */
+  reg [                 1:0] pulses_edges = 2'b00;
+  /* verilator lint_on PROCASSINIT */
 
   always @(posedge clk_bx) begin
-    if (rst) begin
-      pulses_reg[0] <= {`LROC_COL_HITS_W{1'b0}};
-      pulses_reg[1] <= {`LROC_COL_HITS_W{1'b0}};
-    end else begin
-      pulses_reg[0] <= `LROC_COL_HITS_W'($countones(region_hit));
-      pulses_reg[1] <= pulses_reg[0];
-    end
+    pulses_reg[0] <= `LROC_COL_HITS_W'($countones(region_hit));
+    pulses_reg[1] <= pulses_reg[0];
+    pulses_edges  <= {pulses_edges[0], 1'b1};
   end
 
   assign hits_now = (op_drain & ~busy_reg) ? {COUNT_W{1'b0}} : hits_reg;
@@ -106,7 +106,7 @@ module lroc_ccol_chk (
       assert (!mk_write || (m_mk_data[`LROC_MK_HITS] == hits_now));
       assert (done == mk_write_reg);
       assert (!(op_drain && busy_reg));
-      assert (hit_sum == pulses_reg[1]);
+      if (pulses_edges[1]) assert (hit_sum == pulses_reg[1]);
     end
   end
 `else
@@ -152,7 +152,8 @@ module lroc_ccol_chk (
   else $error("done is not high exactly in the crossing after a marker");
 
   a_hit_sum :
-  assert property (@(posedge clk_bx) disable iff (check_off) hit_sum == pulses_reg[1])
+  assert property (@(posedge clk_bx) disable iff (check_off || !pulses_edges[1])
+      hit_sum == pulses_reg[1])
   else $error("hit sum %0d differs from the %0d region hits two crossings before", hit_sum,
                pulses_reg[1]);
 
