@@ -1096,7 +1096,16 @@ region macros, and for the periphery, its cells beside the two RAM macros) and s
 The time is that of the flow after synthesis, and the region's includes its macro views. The core
 column spent 767 s of its time in clock tree synthesis on the loaded machine. The worst WC setup
 paths are a column loss sum port into the monitoring counter in the periphery and the read data
-port ``rdata[6]`` of the core column, whose margin was 117.8 ps in release 1.1. The periphery first missed setup at WC by 50.0 ps, in a run of earlier
+port ``rdata[6]`` of the core column, whose margin was 117.8 ps in release 1.1.
+
+After the builder's direct item was taken from a flop (section 3.6 and commit ``8843aea``), the
+periphery was laid out again alone. It routed every net (101,036) without a violation in 347 s, but
+missed WC setup by 15.4 ps on the path from ``col0_loss_sum[0]`` into the region-loss counter
+``u_mon.u_cnt.g_loss[0].count_reg[6]``, whose RTL is unchanged (BC setup +245.1 ps, hold +56.7 ps
+at WC and +24.4 ps at BC). The port's minimum delay of 50 ps lies below the clock tree's 190 ps at
+the counter, so the hold repair put 10 buffers (300 ps) on the path, which its setup side then
+lacked. The region and the core column were not laid out again, because their RTL is the same in
+both commits. The periphery first missed setup at WC by 50.0 ps, in a run of earlier
 RTL, on the path from the voted latency register through the adder of ``cfg_latency_eff`` to the
 core column's ``latency_eff`` port, and the sum now leaves ``lroc_cfg`` from a register.
 
@@ -1171,6 +1180,9 @@ Core column 142,131 Column base, 384 regions as black boxes         Equivalent 1
 Periphery   99,687  Two-column top, 2 core columns and 2 RAM macros Equivalent 33 s
                     as black boxes
 =========== ======= =============================================== ========== =======
+
+On commit ``8843aea`` the same target proved the region and the core column again, and the
+periphery of its second layout (100,591 cells, 30 s), all three in 160 s.
 
 The routed core column of the run before the last (2,828 hold cells, 131,907 routed cells) was also
 proved equivalent, in 192 s. The earlier flat column, 616,291 routed cells with its regions, ended
@@ -1286,6 +1298,10 @@ Copy upsets            Pass    534 copy flops named; 1,454 crossings, 31 events,
 Stamp upset            Pass    9 stamp flops named; 2,130 crossings, 52 events, 52 hits     137 s
 Stamp upset, resync    Pass    9 stamp flops named; 4,558 crossings, 30 events, 30 hits     253 s
 ====================== ======= =========================================================== ========
+
+A second run on commit ``8843aea``, which takes the builder's direct item from a flop, passed all
+nine checks with the same simulation figures in 19.7 minutes on a less loaded machine: 1,179,150
+cells with +202.7 ps of setup slack in the chip run (80 s), and the equivalence in 540 s.
 
 In the luminosity test the netlist's two RAM macros run on the project's own model of the macro
 (``dv/models/fakeram7_2048x39.v``), whose words start unknown like every register of the netlist

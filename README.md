@@ -273,6 +273,12 @@ same utilization of 40%. Both corners time the macros with the platform's only L
 which is characterized at 0.7 V and 25 C, so their arcs are not those of WC or BC. The worst WC
 setup path of the periphery runs from a column loss sum port into the monitoring counter, and that
 of the core column ends at its read data port (`rdata[6]`), which had +117.8 ps in release 1.1.
+After the fix of the builder's bypass (commit `8843aea`, see Synthesis), `make pnr` of the periphery
+alone missed WC setup by 15.4 ps (all other checks passed, 101,036 nets routed, 347 s) on that same
+path, from `col0_loss_sum[0]` to the monitoring counter `u_mon.u_cnt.g_loss[0].count_reg[6]`, whose
+RTL has not changed. The hold repair padded its 50 ps minimum input delay against about 190 ps of
+clock tree with 10 buffers (300 ps), which the setup side of the same path then lacked. The
+region and the core column, whose RTL is the same in both commits, were not laid out again.
 Every port of each block carries a minimum and a maximum delay. In the core column the minimum delay
 of each discriminator input counts from the clock at its own region, and the ports on `clk_per`
 count from the clock at the column base, because the column's own clock tree (610 to 1,139 ps at WC
@@ -281,8 +287,9 @@ distribution must therefore reach the column's registers when it reaches the per
 known issues). `make pnr-equiv` then proved all three routed blocks equal to their RTL in 156 s:
 the region (1,517 cells, 1 s), the core column base with its 384 region macros compared at their
 pins (142,131 cells, 119 s), and the periphery with both core columns and both RAM macros compared
-at their pins (99,687 cells, 33 s). Section 7 of `doc/design.rst` gives the method, the
-constraints, the attempts and the checks.
+at their pins (99,687 cells, 33 s). On commit `8843aea` it proved the region and the core column
+again and the periphery of the run that missed (100,591 cells, 30 s), all three in 160 s. Section 7
+of `doc/design.rst` gives the method, the constraints, the attempts and the checks.
 
 ### Netlist checks
 
@@ -290,7 +297,9 @@ constraints, the attempts and the checks.
 netlist. The figures below come from one run on the release 1.2 RTL (commit `8c65077`) with
 `NPROC=4` on a machine loaded by other jobs, which passed all nine checks in 36.3 minutes (synthesis
 361 s, equivalence 1,176 s). Synthesis gives 1,179,049 cells, with +181.6 ps of `clk_per` slack in
-its chip run. In an earlier run, a run of
+its chip run. A second run on commit `8843aea`, with the builder's fix, passed all nine checks with
+the same simulation figures in 19.7 minutes (1,179,150 cells, +202.7 ps in the chip run, equivalence
+540 s). In an earlier run, a run of
 `top2_err_desync` with the stamp forced to its own value failed at the two reads of column 1's loss
 count, so that check sees the upset.
 
@@ -503,6 +512,11 @@ Every feature not yet built, test not yet passing and check not yet run is liste
   0.7 V and 25 C, which synthesis (SS) and both layout corners (WC and BC) use as it is, so the
   macro's clock-to-output, setup and hold times are not those of the corners. The platform has no
   layout of the macro either, so it is empty in the periphery's GDS.
+- The periphery layout of the release 1.2 RTL with the builder's fix (commit `8843aea`) misses WC
+  setup by 15.4 ps, from `col0_loss_sum[0]` into the region-loss counter of column 0, a path padded by
+  the hold repair. Registering the loss sums before the add would move the counters' update into the
+  cycle in which a register read samples them (phase 2), so it needs the read to add the pending
+  loss, and it was not done.
 - `make netlist-upset` upsets the 18 voted registers of release 1.1 but not `LUMI_CTRL`, because the
   testbench's upset table does not list it.
 - `bash .ci/run` has not been timed on the idle 8-core machine for release 1.1, against the
