@@ -182,10 +182,9 @@
   // Enable and disable during a readout
   // ---------------------------------------------------------------------------
   // Counting is disabled and enabled again at several points of a 33-block
-  // readout; the readout completes, every one of its bins compared, and the
-  // nibbles after the enable start again at number 0.
+  // readout. The readout completes with every one of its bins compared, and
+  // the nibbles after the enable start again at number 0.
   task automatic off_on(int at_left, int off_cycles, string what);
-    int n0 = model.sent.size();
     wait_swap();
     wait_block(at_left);
     hand(model.pending() == at_left, $sformatf("stimulus: %s at %0d blocks left", what,
@@ -250,7 +249,8 @@
     wait_counting();
     wait_nibbles(2);
 
-    // off in the crossing after a swap: the ended nibble is read out
+    // off in the crossing after a swap, which leaves the ended nibble to be
+    // read out
     wait_swap();
     enable(1'b0);
     hand(model.pending() > 0, "stimulus: the nibble ended before the disable is in readout");
@@ -259,8 +259,8 @@
     wait_counting();
     wait_nibbles(2);
 
-    // off from the orbit start that would have ended the nibble, or the
-    // crossing before it: discarded
+    // off from the orbit start that would have ended the nibble, or from the
+    // crossing before it, which discards the nibble
     wait_readout();
     run_to(boundary(64) - 1);
     m = model.sent.size();
@@ -290,7 +290,7 @@
   // ---------------------------------------------------------------------------
   // ORBIT raised from 24 to 60 and lowered from 60 to 20 in mid-nibble, with
   // the count past and below the new end, each followed by nibbles of both
-  // banks; then raised and lowered inside one nibble.
+  // banks, and then raised and lowered inside one nibble.
   task automatic orbit_write_at(int bcnt, int len);
     int c;
     do begin
@@ -318,6 +318,9 @@
     xings(70);
     orbit_write_at(30, 18);
     wait_nibbles(4);
+    // the value ORBIT holds written again, marked and flagged all the same
+    orbit_write_at(9, 18);
+    wait_nibbles(2);
     // up at the last crossing before a boundary, down at the first
     sched_orbit(boundary(18), 40);
     wait_nibbles(3);
@@ -343,12 +346,10 @@
     foreach (offsets[i]) begin
       int b;
       int j = offsets[i];
-      int n0;
       wait_readout();
       b = boundary(len);
       sched_bcr(b - j);
       wait_swap();
-      n0 = model.sent.size();
       if (j > 0) begin
         hand(model.first == b - j, $sformatf("stimulus: BCR at B - %0d ends the nibble there", j));
         hand(last_sent().flags[FL_ORBIT], $sformatf("model: BCR at B - %0d flags the nibble", j));
@@ -361,8 +362,8 @@
                                                     -j));
       end
     end
-    // BCRs in four crossings in a row in mid-nibble: orbits of one crossing
-    // add to bin 0 in consecutive crossings
+    // BCRs in four crossings in a row in mid-nibble, whose orbits of one
+    // crossing add to bin 0 in consecutive crossings
     wait_swap();
     xings(100);
     for (int j = 0; j < 4; j++) sched_bcr(gen_next + 3 + j);
@@ -558,18 +559,53 @@
     xings(16 * 70);
     write_k(4);
     wait_nibbles(3);
+
+    // k written just before the count of the orbit start at which the
+    // nibble holds 16 orbits: lowered to 4 it ends there, raised to 5 it goes on
+    for (int j = 0; j < 2; j++) begin
+      int b;
+      wait_readout();
+      write_k(j == 0 ? 5 : 4);
+      while (model.orbits != 16) cyc();
+      b = model.last_start + 16;
+      run_to(b - 1);
+      write_k(j == 0 ? 4 : 5);
+      run_to(b + 1);
+      hand(j == 0 ? model.first == b : model.orbits == 17, $sformatf(
+           "stimulus: k = %0d written before crossing %0d", j == 0 ? 4 : 5, b));
+      wait_nibbles(2);
+    end
     settle();
   endtask
 
   // ---------------------------------------------------------------------------
   // Random
   // ---------------------------------------------------------------------------
+  // A disable or a new k in any cycle of a crossing when no orbit start comes
+  // in the next two, where the crossing from which it applies changes nothing.
+  // A register write holds its value for several crossings, so a disable is
+  // held over one count at least before the next enable.
+  task automatic any_cycle(bit en, int k);
+    int c = next_start(now);
+    if (c >= 0 && c <= now + 2 || en && !set_enable) begin
+      enable(en);
+      write_k(k);
+    end else begin
+      cycles($urandom_range(0, PHASES - 1));
+      set_enable = en;
+      set_k = k;
+      cyc();
+    end
+  endtask
+
   // Every operation at random times: ORBIT writes, BCRs, matrix-reset marks,
   // enable and disable, k, lane modes, count patterns and periphery resets.
   task automatic test_random();
     int crossings;
     int end_at;
+    int k_max;
     if (!$value$plusargs("crossings=%d", crossings)) crossings = 40000;
+    if (!$value$plusargs("kmax=%d", k_max)) k_max = 6;
     start($urandom_range(4, 5), $urandom_range(16, 64));
     end_at = now + crossings;
     while (now < end_at) begin
@@ -579,10 +615,12 @@
       else if (r < 30) sched_bcr(gen_next + $urandom_range(1, 40));
       else if (r < 38) sched_mreset(gen_next + $urandom_range(1, 40), $urandom_range(1, 30));
       else if (r < 48) begin
-        enable(1'b0);
+        any_cycle(1'b0, set_k);
         cycles($urandom_range(1, 400));
+        to_phase(valid_phase);
+        cyc();
         enable(1'b1);
-      end else if (r < 56) write_k($urandom_range(0, 6));
+      end else if (r < 56) any_cycle(set_enable, $urandom_range(0, k_max));
       else if (r < 72) begin
         rdy_mode = rdy_e'($urandom_range(0, 5));
         if (rdy_mode == RDY_NEVER && $urandom_range(0, 1)) rdy_mode = RDY_LANE;
