@@ -1105,7 +1105,10 @@ missed WC setup by 15.4 ps on the path from ``col0_loss_sum[0]`` into the region
 at WC and +24.4 ps at BC). The port's minimum delay of 50 ps lies below the clock tree's 190 ps at
 the counter, so the hold repair put 10 buffers (300 ps) on the path, which its setup side then
 lacked. The region and the core column were not laid out again, because their RTL is the same in
-both commits. The periphery first missed setup at WC by 50.0 ps, in a run of earlier
+both commits. The core column was laid out once more on commit ``fbfef30``, in which the hit sum
+takes no reset, and passed every check in 655 s on a less loaded machine: 15,928 cells, 169,078 of
+169,078 nets routed, no violation, setup +88.0 ps at WC and +299.6 ps at BC, hold +17.6 ps at WC and
++26.1 ps at BC. Its routed netlist (140,610 cells) was proved equal to the RTL in 90 s. The periphery first missed setup at WC by 50.0 ps, in a run of earlier
 RTL, on the path from the voted latency register through the adder of ``cfg_latency_eff`` to the
 core column's ``latency_eff`` port, and the sum now leaves ``lroc_cfg`` from a register.
 

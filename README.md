@@ -170,9 +170,9 @@ below.
 | Clock | Worst setup slack | Run |
 |---|---|---|
 | `clk_per` (2,500 ps) | +115.6 ps | chip |
-| `clk_bx` (25,000 ps) | +207.3 ps | core column |
+| `clk_bx` (25,000 ps) | +206.1 ps | core column |
 
-The figures come from `make synth` on the release 1.2 RTL (commit `8843aea`), which took 119 s
+The figures come from `make synth` on the release 1.2 RTL (commit `fbfef30`), which took 127 s
 with four threads on a machine loaded by other jobs. The two luminosity banks are the
 platform's RAM macro `fakeram7_2048x39`, kept as cells in the netlist and timed by the arcs of their
 own Liberty file, whose ns the synthesis reads as the cells' ps (218 ps from clock to read data, 50
@@ -206,7 +206,7 @@ below.
 | Unit | Instances | Area each (um2) | Total (um2) |
 |---|---|---|---|
 | `lroc_region` | 12,288 | 179.9 | 2,210,464 |
-| `lroc_ccol` without regions | 32 | 2,125.1 | 68,004 |
+| `lroc_ccol` without regions | 32 | 2,126.1 | 68,036 |
 | `lroc_eoc` | 32 | 3,298.4 | 105,548 |
 | `lroc_lumi` with its two RAM macros | 1 | 6,990.0 | 6,990 |
 | `lroc_trig` | 1 | 4,003.4 | 4,003 |
@@ -217,10 +217,10 @@ below.
 | `lroc_lumi_sum` | 1 | 297.0 | 297 |
 | `lroc_cmd` | 1 | 93.5 | 94 |
 | `lroc_stripe`, `lroc_phase`, `lroc_rst`, top-level cells | 1 each | | 32 |
-| Whole chip | | | 2,399,515 |
+| Whole chip | | | 2,399,547 |
 
 The two macros take 6,707.7 um2 of `lroc_lumi`, and its logic 282.2 um2. The core column base grew
-by 123.9 um2 with the hit sum. The netlist check of `make synth` finds 534 copy flops for the 178
+by 124.9 um2 with the hit sum. The netlist check of `make synth` finds 534 copy flops for the 178
 bits of the 19 voted registers, three for each bit.
 
 ### Protocol models and proofs
@@ -278,7 +278,11 @@ alone missed WC setup by 15.4 ps (all other checks passed, 101,036 nets routed, 
 path, from `col0_loss_sum[0]` to the monitoring counter `u_mon.u_cnt.g_loss[0].count_reg[6]`, whose
 RTL has not changed. The hold repair padded its 50 ps minimum input delay against about 190 ps of
 clock tree with 10 buffers (300 ps), which the setup side of the same path then lacked. The
-region and the core column, whose RTL is the same in both commits, were not laid out again.
+region and the core column, whose RTL is the same in both commits, were not laid out again. The
+core column was laid out once more on commit `fbfef30`, whose hit sum takes no reset, and passed
+every check on a less loaded machine in 655 s (15,928 cells, 169,078 nets routed, no violation,
+setup +88.0 ps at WC and +299.6 ps at BC, hold +17.6 ps and +26.1 ps), and `make pnr-equiv` proved
+it with its 384 region macros at their pins (140,610 cells, 90 s).
 Every port of each block carries a minimum and a maximum delay. In the core column the minimum delay
 of each discriminator input counts from the clock at its own region, and the ports on `clk_per`
 count from the clock at the column base, because the column's own clock tree (610 to 1,139 ps at WC
