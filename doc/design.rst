@@ -740,19 +740,34 @@ pointer that steps by two by ``a_mk_count``, ``a_mk_ptr`` and ``a_mk_offer`` in
 undecided and the induction step failing, and a captured read pointer one ahead failed
 ``f_hit_seen`` at step 5.
 
+The luminosity proofs run on ``lroc_lumi`` with ``LROC_LUMI_AW = 2`` and ``K_MIN = 0``, so a bank has
+four words and a nibble can end after one orbit. Bunch counts are assumed below 8 and counts at least
+four cycles apart (the product gives one per crossing of ten cycles). Enable, ``k``, the counts, the
+marks, the lane's ready and the reset are free. ``lumi_banks`` proves that the sweep, the
+accumulation and the readout never share a bank, that each accumulation read and write-back belongs
+to one added count, that the word written back differs from the word read only in the count's bin,
+by the saturated count, that each word read out is cleared in the next cycle, and the block
+handshake. ``lumi_readout`` proves that a header is followed by the data blocks of words 0 to
+``(B - 1) / 2`` in order. ``lumi_bins`` follows one free bin through both banks and proves that each
+data block carries the counts added to it since its bank was cleared, that bins at or above ``B`` are
+zero and that a nibble starts in an all-zero bank. All three are k-induction with bitwuzla (10, 8 and
+8 steps), closed by seven helper invariants on the unit's state, block FIFO, readout progress, sweeps
+and RAM contents, which bind internal registers under ``FORMAL`` only. With the readout's clear
+removed, or with the swap ignoring a busy readout, a 40-step bounded run finds a counterexample at
+step 13 and step 20.
+
 6 Coverage
 ==========
 
 6.1 Measurement
 ---------------
 
-``make coverage`` measures line and branch coverage of ``rtl/`` in Verilator, outside CI. It builds
-four models with line and user coverage: the region, core-column and trigger-table testbenches, and a
-flat two-column model of the top-level testbench (``-GN_COL=2``) with the checkers of
-``tb_matrix.f``. The unit tests of ``dv/tests.list`` run as listed. The two-column tests of the
-simulator run on the two-column model, except five of the six seeds of the random readout test, which
-added no line or branch in a run with all of them. The coverage files of the tests are merged with
-``verilator_coverage``, and the figures are given per RTL file and in total.
+Every Verilator model of ``make test`` except the full-matrix one is built with line and user
+coverage, and each of its runs writes its own data file. ``make coverage`` merges the files of the
+last ``make test`` with ``verilator_coverage`` and gives the figures per RTL file and in total. The
+full-matrix model is left without counters so that the longest runs keep their speed. The
+region-buffer checker is left out of the two-column model, because it slows its 768 regions down
+about tenfold, and runs in the region and core-column tests and the two-column simulator runs.
 
 A line is counted when a statement in a procedural block or an arm of a condition covers it.
 Continuous assignments without a condition carry no point in Verilator. Every arm of an ``if``,
@@ -760,37 +775,17 @@ Continuous assignments without a condition carry no point in Verilator. Every ar
 point that several instances, parameter sets or models share is counted once, and is hit when any of
 them hit it.
 
-The target fails when line or branch coverage is below 90%, when a test fails, when a cover point is
-not hit or when an exclusion matches no point. It prints a ``FIGURE`` line with both totals and writes
-the missed lines and branches to ``build/coverage/report.txt``, with annotated sources beside it.
-
-The models are compiled without C++ optimization, which takes the two-column build from about 16 to
-4 minutes and halves its run speed. The region-buffer checker is left out of the two-column model,
-because it slows the 768 regions down about tenfold, and runs in the region and core-column tests.
-The two-column model is flat, so the stamp upsets of the desynchronization tests run in it
-(``LROC_TB_FLAT``).
+The target fails when an instrumented run left no data or did not pass, when line or branch coverage
+is below 90%, when a labelled cover point of ``dv/checkers/`` is missing from the data or not hit,
+when an exclusion matches no point, and on any line of the data that it cannot read. It prints a
+``FIGURE`` line with both totals and writes the missed lines and branches to
+``build/coverage/report.txt``.
 
 6.2 Results
 -----------
 
-The figures below come from one run of ``make coverage`` with 122 tests on six models (the four
-above and the event builder's two). It took 27 minutes on 5 cores of a machine shared with other
-jobs at low priority. The run failed, because ``ccol_random_1`` and ``ccol_random_2`` reached their
-900 s limit in the unoptimized coverage model. Both pass in ``make test``. The figures include the
-coverage of every other test.
-
-=========================== ============= ======= ============= =========
-File                        Lines         Line %  Branches      Branch %
-=========================== ============= ======= ============= =========
-``lroc_mon_cnt.v``          15 / 15       100.0   11 / 12       91.7
-the other 26 files          1,549 / 1,549 100.0   628 / 628     100.0
-Total                       1,564 / 1,564 100.0   639 / 640     99.8
-=========================== ============= ======= ============= =========
-
-The missed branch is the saturation arm of the 16-bit column loss counter (``lroc_mon_cnt.v`` line
-64), which no test then ran long enough to fill. Two tests added since reach it in single runs in
-the coverage models, 24 times in ``top2_err_loss_saturation`` and 130,408 times in ``mon_counters``. The builder's saturating truncated count is reached by
-its unit tests.
+The figures of the current RTL are given in the README, from the ``make coverage`` stage of the
+``bash .ci/run`` listed there.
 
 6.3 Exclusions
 --------------
@@ -915,6 +910,27 @@ Cover point                  Case                                               
 ``c_end_cap``                Row ended by the hit cap                                        385
 ``c_end_trailer``            Row ended by the trailer                                        785
 ``c_end_idle``               Row ended on an empty column while the header's block is open   1,655
+============================ =============================================================== =========
+
+The luminosity unit's checker carries the points below. Their hits come from one Verilator coverage
+run of the unit's 13 tests at seed 1. The eight ``c_lumi_bcr_short_*`` points are an orbit that ends
+or extends a nibble and is 1 to 8 crossings shorter than the orbit before it, a BCR at each of the
+eight crossings before the boundary, all reached by ``lumi_bcr_boundary``.
+
+============================ =============================================================== =========
+Cover point                  Case                                                            Hits
+============================ =============================================================== =========
+``c_lumi_swap``              Banks swapped at a nibble end                                   253
+``c_lumi_extension``         Nibble extended by an orbit                                     28
+``c_lumi_saturation``        Bin saturated by an added count                                 705
+``c_lumi_enable_readout``    Counting enabled while a readout runs                           14
+``c_lumi_disable_readout``   Counting disabled while a readout runs                          29
+``c_lumi_flag_extended``     Header with the extended flag                                   28
+``c_lumi_flag_orbit``        Header with the orbit-length flag                               37
+``c_lumi_flag_mreset``       Header with the matrix-reset flag                               8
+``c_lumi_flag_saturated``    Header with the saturated-bin flag                              4
+``c_lumi_bcr_short_1`` to    Last orbit 1 to 8 crossings shorter than the one before         1 or 2
+``_8``                                                                                       each
 ============================ =============================================================== =========
 
 7 Layout
@@ -1326,3 +1342,71 @@ neither stands for a layout or for timing. The chip proof runs with the control 
 the design has two clocks, so glitches on clocks and resets and the crossings between the clocks
 are not checked by it. Only the five tests above are run on the netlist, and the full 32-column
 netlist is not simulated.
+
+9 Test suite
+============
+
+9.1 Models and builds
+---------------------
+
+``make test`` runs every test of ``dv/tests.list`` and builds one Verilator model per top, file list
+and build options, once per run. The unit testbenches and a flat two-column model of the top-level
+testbench carry line and user coverage. The two-column model leaves out the region-buffer checker,
+and its stamp and register upsets reach into the regions through hierarchical names
+(``LROC_TB_FLAT``). The full-matrix model builds the core column once as a hierarchical block. The
+checkers of ``dv/tb/tb_chip.f`` are bound in its top, and the core column's checker, listed in
+``dv/tb/tb_chip.lroc_ccol.f``, is bound inside the block, which the runner verilates with that list.
+A checker bound into the block from the top's list sees only the block's generated wrapper, whose
+ports do not include the column's internal nets. The gate and DFG optimizations are off in both
+matrix models, so that the regions of a column share one copy of their code. The simulator compiles
+each of its tests for itself, because its random start state needs a compile per run.
+
+Verilator splits each model's C++ into files of about 20,000 statements and its functions at 3,000
+statements, and joins the files into 32 groups, whatever the number of slots. Each group compiles in
+about a minute at most, and the groups save the header parsing of hundreds of small files, which
+took the two-column model's compile from 907 s to 461 s of CPU time. The run-time code is compiled at
+the build's ``OPT_FAST`` (``-O1`` for the two-column model, whose runs take about ten times as long
+at ``-O0``), and the code that runs once at ``-O0``. Each compiler process has a limit of 300 s of CPU
+time (``FILE_TIMEOUT``), and the verilation and the compile each have 1,800 s of CPU time
+(``BUILD_TIMEOUT``), so waiting for slots or other load is not counted. Wall time is stopped only at
+twice the limit, against a hang. A build stopped by a limit fails all its tests. The runner writes
+each compiled file's times to ``objects.txt`` in the build folder.
+
+9.2 Full-matrix runs
+--------------------
+
+Verilator evaluates a hierarchical block again at every trigger of a process that writes the block's
+inputs or waits on its outputs. The testbench therefore writes ``disc_i`` only at falling ``clk_per``
+edges and waits on no block output, so each core column block is evaluated 21 times per crossing
+instead of 54. The middle-of-crossing step samples the outputs at the falling edge 13.75 ns into the
+crossing. The design has no falling-edge logic, so this sees the same values as any time between the
+rising edges at 12.5 and 15 ns. Register and stamp upsets are left out of this build, because a force
+made by a waiting process would bring the evaluation at every step back. A profile of
+``target_trailer`` with perf then gave 46% of the time to the regions' triggers and logic, 19% to the
+column base, its FIFO and its checker, 17% to copying the block's ports across its wrapper, 7% to the
+periphery with its checkers, and about 1% to the testbench's classes. The change took the first 10,000
+crossings of ``target_trailer`` from 134 s to 69 s of CPU time, with the same ``FIGURE`` lines.
+
+9.3 Scheduling and memory
+-------------------------
+
+Builds and runs share ``NPROC`` slots, one per core by default, so the runner never starts more jobs
+than the machine has cores, and a job starts whenever a slot is free and its memory fits. A free slot
+goes to a waiting build step first, the model whose tests have the most time in their limits first,
+and otherwise to a run. A build takes one slot to verilate and up to a quarter of the slots to
+compile, but a compile takes only the slots that are free. Runs whose model is built start longest
+time limit first. ``build/test/times.txt`` lists the wall and CPU seconds and the peak memory of every
+build and run, with each build's verilation and compile CPU time and its longest file.
+
+The memory rule takes the peak resident memory of each kind of job, as the runner measures it, and
+starts a job only while its peak and those of the running jobs fit in nine tenths of the memory
+(``dv/run_tests.sh``).
+
+9.4 CPU budget
+--------------
+
+The whole ``bash .ci/run`` must fit 9,600 s of CPU time on the slowest machine of this kind, which
+is 80 minutes on two cores. Its CPU time is measured on the machine at hand, as the sum of the CPU
+time of every build, run, proof and planted fault, and scaled to the slow machine by the reference
+runs ``ccol_random_1``, ``target_busy`` and ``target_trailer`` of release 1.1, whose CPU times on that
+machine are known. The README gives both figures.
