@@ -965,6 +965,13 @@ in crossing ``W`` it reads 1 in crossings ``W + 1`` to ``W + 204``, either value
 from ``W + 206`` on. ``LUMI_NIBBLE`` holds the number of the nibble being counted, and 0 while none is
 counted.
 
+Bits 0 and 1 of ``LUMI_STATUS``, ``LUMI_NIBBLE`` and ``CNT_LUMI_EXT`` follow a nibble's start, end or
+first extension within two crossings of the orbit start that decides it, so a read inside that window
+may see the state before or after. Bit 1 clears when the last data block is handed to lane 0, which
+is up to 19 crossings before that block leaves the lane. The rule for bit 2 after an enable holds
+also for an enable that takes effect during the sweep after a periphery reset. Register writes apply at crossings, so ``LUMI_CTRL`` never changes twice within one
+crossing.
+
 10.6 Luminosity blocks
 ----------------------
 
