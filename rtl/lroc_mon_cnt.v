@@ -20,7 +20,6 @@ module lroc_mon_cnt #(
 );
 
   localparam CNT_W = `LROC_CNT_W;
-  localparam SUM_W = CNT_W + 1;
   localparam LOSS_W = `LROC_COL_LOSS_W;
   localparam ADDR_W = `LROC_RADDR_W;
   localparam EVENTS = `LROC_CNT_EVENTS;
@@ -64,18 +63,40 @@ module lroc_mon_cnt #(
   // ---------------------------------------------------------------------------
   // Region-loss counters
   // ---------------------------------------------------------------------------
+  // Only the low add and a select follow the port, because the loss sums
+  // arrive late and carry hold buffers. The high part's increment and its
+  // saturation test are taken from the register alone.
+  localparam HIGH_W = CNT_W - LOSS_W;
+  localparam [HIGH_W-1:0] HIGH_MAX = {HIGH_W{1'b1}};
+  localparam [LOSS_W-1:0] LOW_MAX = {LOSS_W{1'b1}};
+
   wire [N_COL*CNT_W-1:0] loss_flat;
 
   generate
     for (idx = 0; idx < N_COL; idx = idx + 1) begin : g_loss
-      reg  [CNT_W-1:0] count_reg;
-      wire [SUM_W-1:0] sum;
+      reg  [ CNT_W-1:0] count_reg;
+      wire [HIGH_W-1:0] high;
+      wire              high_full;
+      wire [HIGH_W-1:0] high_step;
+      wire [  LOSS_W:0] low_sum;
+      wire              carry;
+      wire [ CNT_W-1:0] count_next;
 
-      assign sum = {1'b0, count_reg} + {{(SUM_W - LOSS_W) {1'b0}}, col_loss[idx*LOSS_W+:LOSS_W]};
+      // from the register
+      assign high = count_reg[CNT_W-1:LOSS_W];
+      assign high_full = (high == HIGH_MAX);
+      assign high_step = high_full ? HIGH_MAX : high + {{(HIGH_W - 1) {1'b0}}, 1'b1};
+
+      // from the port
+      assign low_sum = {1'b0, count_reg[LOSS_W-1:0]} + {1'b0, col_loss[idx*LOSS_W+:LOSS_W]};
+      assign carry = low_sum[LOSS_W];
+      assign count_next = {
+        carry ? high_step : high, (carry && high_full) ? LOW_MAX : low_sum[LOSS_W-1:0]
+      };
 
       always @(posedge clk_per) begin
         if (rst_per || clear) count_reg <= {CNT_W{1'b0}};
-        else if (loss_sample) count_reg <= sum[CNT_W] ? CNT_MAX : sum[CNT_W-1:0];
+        else if (loss_sample) count_reg <= count_next;
       end
 
       assign loss_flat[idx*CNT_W+:CNT_W] = count_reg;
