@@ -1117,11 +1117,28 @@ port ``rdata[6]`` of the core column, whose margin was 117.8 ps in release 1.1.
 After the builder's direct item was taken from a flop (section 3.6 and commit ``8843aea``), the
 periphery was laid out again alone. It routed every net (101,036) without a violation in 347 s, but
 missed WC setup by 15.4 ps on the path from ``col0_loss_sum[0]`` into the region-loss counter
-``u_mon.u_cnt.g_loss[0].count_reg[6]``, whose RTL is unchanged (BC setup +245.1 ps, hold +56.7 ps
-at WC and +24.4 ps at BC). The port's minimum delay of 50 ps lies below the clock tree's 190 ps at
-the counter, so the hold repair put 10 buffers (300 ps) on the path, which its setup side then
-lacked. The region and the core column were not laid out again, because their RTL is the same in
-both commits. The core column was laid out once more on commit ``fbfef30``, in which the hit sum
+``u_mon.u_cnt.g_loss[0].count_reg[6]``, whose RTL was that of release 1.1 (BC setup +245.1 ps,
+hold +56.7 ps at WC and +24.4 ps at BC). The port's minimum delay of 50 ps lies below the clock
+tree's 190 ps at the counter, so the hold repair put 10 buffers (300 ps) on the path, which its
+setup side then lacked. Behind the 12-bit add of the loss sum, the path still carried through the
+counter's top four bits and the saturation test, whose result selected all 16 bits. The hit sum and
+stall ports of the same layout had over 650 ps of WC setup slack.
+
+Each region-loss counter of ``lroc_mon_cnt`` is therefore split at the width of the loss sum
+(commit ``a2dc358``). The loss sum is added to the low 12 bits of the counter. The carry out of that
+add selects the top four bits or their increment, and it forces the low bits to all ones when the
+top bits are already all ones. The increment and the all-ones test are formed from the register
+alone, so only the add and the select lie between the port and the flops. The counter takes the
+same value in every cycle as before, which a Yosys equivalence proof of the two versions (registers
+matched by name, ``equiv_simple`` and ``equiv_induct``) showed for 2 and for 32 columns. The
+periphery of that commit, laid out alone, passed every check in 496 s: 95,266 cells beside the two
+RAM macros, a die of 230.3 x 230.3 um, 100,683 of 100,683 nets routed, no violation, setup +21.7 ps
+at WC and +252.1 ps at BC, and hold +56.7 ps at WC and +19.7 ps at BC. The worst WC setup path is
+still a loss sum port, from ``col1_loss_sum[0]`` to ``u_mon.u_cnt.g_loss[1].count_reg[1]``, which
+now holds 13 hold buffers (385 ps) beside an add of 560 ps.
+
+The region and the core column were not laid out again for either change of the periphery,
+because neither touched their RTL. The core column was laid out once more on commit ``fbfef30``, in which the hit sum
 takes no reset, and passed every check in 655 s on a less loaded machine: 15,928 cells, 169,078 of
 169,078 nets routed, no violation, setup +88.0 ps at WC and +299.6 ps at BC, hold +17.6 ps at WC and
 +26.1 ps at BC. Its routed netlist (140,610 cells) was proved equal to the RTL in 90 s. The periphery first missed setup at WC by 50.0 ps, in a run of earlier
@@ -1201,7 +1218,9 @@ Periphery   99,687  Two-column top, 2 core columns and 2 RAM macros Equivalent 3
 =========== ======= =============================================== ========== =======
 
 On commit ``8843aea`` the same target proved the region and the core column again, and the
-periphery of its second layout (100,591 cells, 30 s), all three in 160 s.
+periphery of its second layout (100,591 cells, 30 s), all three in 160 s. On commit ``a2dc358`` it
+proved the periphery of section 7.4 (100,238 cells, 78 s) and the same region and core column
+layouts again (3 s and 397 s), all three in 478 s on a machine loaded by other jobs.
 
 The routed core column of the run before the last (2,828 hold cells, 131,907 routed cells) was also
 proved equivalent, in 192 s. The earlier flat column, 616,291 routed cells with its regions, ended
