@@ -187,7 +187,7 @@ work. The findings are numbered on from the tree format review and listed below.
      - ``ORBIT`` raised from 1,000 to 3,564 in mid-nibble: the readout covered only the words of the latched orbit length, so the higher bins stayed in the bank and were added, unflagged, to a later nibble.
      - high
      - The readout covers the words up to the highest bunch count of the nibble, and the header gives that number of bins (interface 10.2, 10.4).
-     - ``lumi_orbit_change`` (``ORBIT`` raised and lowered in mid-nibble, the following nibbles of both banks compared), ``top2_lumi_orbit``, and the proof ``lumi_bins`` (bins at or above the bin count are zero, and a nibble starts in an all-zero bank).
+     - ``lumi_orbit_change`` (``ORBIT`` raised and lowered in mid-nibble, the following nibbles of both banks compared), ``lumi_orbit_full`` (the case above, 1,000 raised to 3,564 and lowered back), ``top2_lumi_orbit``, and the proof ``lumi_bins`` (bins at or above the bin count are zero, and a nibble starts in an all-zero bank).
    * - 18
      - The bin was defined by the bunch count that a trigger for the hit would carry, which is that of crossing h + L, while the datapath binned by the count of crossing h, so the histogram was rotated by L and moved with every latency write.
      - medium

@@ -717,6 +717,7 @@ module tb_lumi;
       "complete_window": test_complete_window();
       "enable_readout": test_enable_readout();
       "orbit_change":   test_orbit_change();
+      "orbit_full":     test_orbit_full();
       "bcr_boundary":   test_bcr_boundary();
       "mreset":         test_mreset();
       "reset_periph":   test_reset_periph();

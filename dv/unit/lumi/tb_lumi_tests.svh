@@ -330,6 +330,31 @@
   endtask
 
   // ---------------------------------------------------------------------------
+  // ORBIT raised to a full orbit in mid-nibble
+  // ---------------------------------------------------------------------------
+  // ORBIT raised from 1,000 to 3,564 in mid-nibble and lowered back in a later
+  // one. The nibble of the raise holds 3,564 bins, every one of which must be
+  // read out and cleared with it, and the short nibbles after the lowering
+  // wait for the readouts of the long ones.
+  task automatic test_orbit_full();
+    nib_t raised;
+    rdy_mode = RDY_LANE;
+    other_pct = 0;
+    start(4, 1000);
+    wait_nibbles(1);
+    orbit_write_at(700, 3564);
+    wait_nibbles(3);
+    raised = model.sent[model.sent.size()-3];
+    hand(raised.n_bins == 3564 && raised.flags[FL_ORBIT], $sformatf(
+         "stimulus: nibble of the raise has %0d bins, flags %b", raised.n_bins, raised.flags));
+    orbit_write_at(2500, 1000);
+    wait_nibbles(3);
+    hand(last_sent().n_bins == 1000, $sformatf("stimulus: %0d bins after the lowering",
+                                               last_sent().n_bins));
+    settle();
+  endtask
+
+  // ---------------------------------------------------------------------------
   // BCRs before and after a nibble boundary
   // ---------------------------------------------------------------------------
   // A BCR that sets the count to 0 in crossing B - j, for each of the eight
