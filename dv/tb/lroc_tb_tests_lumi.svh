@@ -840,6 +840,103 @@ class lroc_test_lumi_enable extends lroc_lumi_test;
 endclass
 
 // -----------------------------------------------------------------------------
+// Hits lost to a full region and to a stamp reload are counted
+// -----------------------------------------------------------------------------
+// Every 700 crossings three regions get eight hits in 22 crossings, so the
+// seventh and eighth are lost. No trigger selects them, and the background is
+// held off from 130 crossings more than a latency before each burst, because
+// an entry whose release the model cannot place, such as one still waiting
+// for its drain, would leave a full region undecided. Once, one
+// region's stamp is moved and a BCR reloads it, with untagged hits that the
+// reload frees, one allocated in the reload crossing and one stored after it.
+class lroc_test_lumi_losses extends lroc_lumi_test;
+  localparam int BURST_GAP  = 700;
+  localparam int BURST_HITS = 8;
+  localparam int UP_COL     = 12;
+  localparam int UP_ROW     = 80;
+  localparam int QUIET      = 130;
+  int burst_cols[3] = '{2, 8, 14};
+  int burst_rows[3] = '{40, 120, 170};
+  int next_burst    = -1;
+  int bursts        = 0;
+  int reload_at     = -1;
+
+  function new();
+    super.new("lumi_losses");
+    nibbles = 3;
+  endfunction
+
+  virtual function void run_stage(int index, int from);
+    super.run_stage(index, from);
+    next_burst = hits_from + latency + QUIET + 100;
+  endfunction
+
+  virtual function void on_crossing(int n);
+    if (hits_on && !done && n == next_burst - latency - QUIET - 10) begin
+      hush_from.push_back(next_burst - latency - QUIET);
+      hush_to.push_back(next_burst + 3 * BURST_HITS + 2);
+      blackout(next_burst + latency - 2, next_burst + 3 * BURST_HITS + latency + 2);
+    end
+    if (hits_on && !done && n == next_burst) begin
+      foreach (burst_cols[r])
+        for (int j = 0; j < BURST_HITS; j++)
+          env.hit(burst_cols[r] + j % 2, burst_rows[r] + (j / 2) % 2, n + 3 * j, 2);
+      bursts++;
+      next_burst += BURST_GAP;
+    end
+    super.on_crossing(n);
+  endfunction
+
+  // Stamp moved 140 crossings before the BCR takes effect in b, then the hits
+  // of the desync test around b
+  function void reload(int n);
+    int b;
+    int upset;
+    b     = env.bcr(n + 450);
+    upset = b - latency - 40;
+    hush_from.push_back(upset - latency - QUIET);
+    hush_to.push_back(b + 10);
+    blackout(upset - 12, b + latency + 12);
+    env.stamp_upset(upset, UP_COL, UP_ROW, 37);
+    env.hit(UP_COL, UP_ROW, b - 20, 2);
+    env.hit(UP_COL + 1, UP_ROW, b - latency - 5, 2);
+    env.hit(UP_COL + 1, UP_ROW + 1, b - 1, 2);
+    env.hit(UP_COL, UP_ROW + 1, b, 2);
+    env.trigger(b + latency);
+    env.hit(UP_COL + 1, UP_ROW, b + 7, 3);
+    env.trigger(b + 7 + latency);
+    reload_at = b;
+    lroc_report::info($sformatf("stamp moved in crossing %0d, BCR in effect in %0d", upset, b));
+  endfunction
+
+  virtual function void scenario(int n);
+    case (step)
+      0: begin
+        wait_until = enable(n + 1) + 10;
+        step = 1;
+      end
+      1: if (nibbles_ended() >= 1 && nibble_age(n) > 4 * orbit) begin
+        reload(n);
+        step = 2;
+      end
+      2: if (nibbles_ended() >= nibbles) finish(n);
+      default: finish_step(n);
+    endcase
+  endfunction
+
+  virtual function void report();
+    int losses;
+    super.report();
+    losses = 0;
+    for (int c = 0; c < n_col(); c++) losses += env.model.cnt[`LROC_REG_CNT_LOSS0+c].total();
+    $display("FIGURE lumi_losses bursts=%0d full_region_losses=%0d region_losses=%0d reload=%0d",
+             bursts, env.model.hits_lost, losses, reload_at);
+    expect_true(env.model.hits_lost >= 2 * 3 * 8, "too few hits lost to a full region");
+    expect_true(losses > env.model.hits_lost, "no hit lost to the stamp reload");
+  endfunction
+endclass
+
+// -----------------------------------------------------------------------------
 // Target: full orbit, design occupancy, one lane, trailers within 80 crossings
 // -----------------------------------------------------------------------------
 // Counting runs with a full 3,564-bunch orbit and k = 4 beside 1 MHz Poisson
@@ -949,6 +1046,7 @@ class lroc_tests_lumi;
       "lumi_services":        begin lroc_test_lumi_services t = new; return t; end
       "lumi_lanes":           begin lroc_test_lumi_lanes t = new; return t; end
       "lumi_enable":          begin lroc_test_lumi_enable t = new; return t; end
+      "lumi_losses":          begin lroc_test_lumi_losses t = new; return t; end
       "target_lumi":          begin lroc_test_target_lumi t = new; return t; end
       default: return null;
     endcase
