@@ -1095,24 +1095,25 @@ the ports that carry both a minimum and a maximum delay, and the worst setup and
 corner. The port delays are read back from the constraints that the flow holds at the end, and
 every port but a clock must have both. ``make pnr`` prints one line per block and check
 and fails on any negative slack, unrouted net or violation, and on a record that is missing or not
-understood. The runs below are of the release 1.2 RTL (commit ``8c65077``), from one ``make pnr``
-with the periphery first, then the region and the core column, with three cores of a machine that
-other jobs loaded to about 33 runnable tasks on 8 cores.
+understood. The table below gives the last layout of each block, each on RTL that is the block's
+RTL of release 1.2: the region of commit ``8c65077``, the core column of ``fbfef30`` and the
+periphery of ``a2dc358``. Each block was laid out alone or in one ``make pnr`` with three cores,
+on a machine shared with other runs.
 
 =========== ======= ============= ======= =============== =========== === ======== ======== ======= =======
 Block       Cells   Die (um)      Time    Routed nets     Ports       DRC Setup WC Setup BC Hold WC Hold BC
 =========== ======= ============= ======= =============== =========== === ======== ======== ======= =======
 Region      1,363   23.0 x 23.0   123 s   1,604/1,604     132/132     0   1411.8   1458.1   58.1    27.2
-Periphery   94,916  230.2 x 230.2 622 s   100,132/100,132 404/404     0   20.9     261.4    50.4    22.9
-Core column 15,849  470.0 x 702.0 1,948 s 170,599/170,599 10926/10926 0   67.9     291.6    32.0    36.4
+Periphery   95,266  230.3 x 230.3 496 s   100,683/100,683 404/404     0   21.7     252.1    56.7    19.7
+Core column 15,928  470.0 x 702.0 655 s   169,078/169,078 10926/10926 0   88.0     299.6    17.6    26.1
 =========== ======= ============= ======= =============== =========== === ======== ======== ======= =======
 
 Cells are counted in the synthesized netlist (for the core column, its base logic beside the 384
 region macros, and for the periphery, its cells beside the two RAM macros) and slacks are in ps.
-The time is that of the flow after synthesis, and the region's includes its macro views. The core
-column spent 767 s of its time in clock tree synthesis on the loaded machine. The worst WC setup
-paths are a column loss sum port into the monitoring counter in the periphery and the read data
-port ``rdata[6]`` of the core column, whose margin was 117.8 ps in release 1.1.
+The time is that of the flow after synthesis, and the region's includes its macro views. The worst
+WC setup paths are a column loss sum port into the monitoring counter in the periphery and the read
+data port ``rdata[6]`` of the core column, whose margin was 117.8 ps in release 1.1. An earlier
+periphery run on commit ``8c65077`` passed with +20.9 ps of WC setup.
 
 After the builder's direct item was taken from a flop (section 3.6 and commit ``8843aea``), the
 periphery was laid out again alone. It routed every net (101,036) without a violation in 347 s, but

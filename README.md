@@ -147,7 +147,7 @@ A stress run fails with fewer than 300 losses, 100 regions with losses or 20 col
 `make synth` synthesizes the region, the core column and the chip at the slow corner of ASAP7 (RVT,
 SS) with `clk_per` at 400 MHz and `clk_bx` generated from it at 40 MHz. The two luminosity banks are
 the platform's RAM macro `fakeram7_2048x39`, timed by the arcs of its own Liberty file. The figures
-below come from `make synth` on commit `fbfef30`, whose RTL is that of this README's commit.
+below come from `make synth` on commit `a2dc358`, whose RTL is that of this README's commit.
 
 | Clock | Worst setup slack | Run | Path |
 |---|---|---|---|
@@ -168,10 +168,10 @@ check of `make synth` finds 534 copy flops for the 178 bits of the 19 voted regi
 | `lroc_trig` | 1 | 4,003.4 | 4,003 |
 | `lroc_evb` with `lroc_evb_tree` | 1 | 1,496.5 | 1,497 |
 | `lroc_lane` | 4 | 329.0 | 1,316 |
-| `lroc_mon` | 1 | 864.1 | 864 |
-| `lroc_cfg` | 1 | 407.5 | 408 |
+| `lroc_mon` | 1 | 863.7 | 864 |
+| `lroc_cfg` | 1 | 407.2 | 407 |
 | `lroc_lumi_sum` | 1 | 297.0 | 297 |
-| `lroc_cmd` | 1 | 93.5 | 94 |
+| `lroc_cmd` | 1 | 93.4 | 93 |
 | `lroc_stripe`, `lroc_phase`, `lroc_rst`, top-level cells | 1 each | | 32 |
 | Whole chip | | | 2,399,547 |
 
@@ -207,13 +207,18 @@ V, 100 C) and BC (FF, 0.77 V, 25 C). Slacks are in ps. The method is in `doc/des
 |---|---|---|---|---|---|---|---|---|---|
 | Region | `8c65077` | 1,363 | 23.0 x 23.0 | 1,604 of 1,604 | 0 | +1,411.8 | +1,458.1 | +58.1 | +27.2 |
 | Core column | `fbfef30` | 15,928 and 384 regions | 470.0 x 702.0 | 169,078 of 169,078 | 0 | +88.0 | +299.6 | +17.6 | +26.1 |
-| Periphery | `8843aea` | 2 RAM macros and about 95,000 cells | 230.2 x 230.2 | 101,036 of 101,036 | 0 | **-15.4** | +245.1 | +56.7 | +24.4 |
+| Periphery | `a2dc358` | 95,266 and 2 RAM macros | 230.3 x 230.3 | 100,683 of 100,683 | 0 | +21.7 | +252.1 | +56.7 | +19.7 |
 
-The region's RTL is the same in all three commits, and the periphery's RTL of `8843aea` is that of
-this README's commit. The periphery of commit `8c65077`, before the fix of the builder's bypass, met
-every check with +20.9 ps of WC setup. `make pnr-equiv` proved all three routed blocks equal to their
-RTL, with the core columns and the RAM macros compared at their pins: the region (1,517 cells), the
-core column of `fbfef30` (140,610 cells, 90 s) and the periphery of `8843aea` (100,591 cells, 30 s).
+The region's RTL is the same in all three commits, and the periphery's RTL of `a2dc358` is that of
+this README's commit. On commit `8843aea` the periphery missed WC setup by 15.4 ps on the path from
+a column loss sum port to its loss counter, because hold repair put about 300 ps of buffers on the
+port ahead of the counter's 12-bit add. The loss counters now take the high part's increment and the
+saturation test from the register, so that only the low add and a select follow the port, with the
+same cycle behaviour (`doc/design.rst` section 7.4). The worst WC path is still a loss sum port.
+`make pnr-equiv` proved all three routed blocks equal to their RTL, with the core columns and the
+RAM macros compared at their pins: the region (1,517 cells, 3 s), the core column of `fbfef30`
+(140,610 cells, 397 s) and the periphery of `a2dc358` (100,238 cells, 78 s), in one run on commit
+`e6a1d82` on a machine shared with other runs.
 
 ### Netlist checks
 
@@ -316,12 +321,6 @@ Every feature not yet complete, test not yet passing and check not yet met is li
   3,564-bunch orbit, k = 4, design occupancy, 1 MHz Poisson triggers, one lane) compared its nibble
   with the model in all 3,564 bins, not extended, with no trailer later than 37 crossings after its
   trigger. Release 1.2 still lacks the items below, so it is not cut.
-- The periphery layout misses WC setup by 15.4 ps (`make pnr-periphery`, commit `8843aea`), on the
-  path from the column loss sum port `col0_loss_sum[0]` to the monitoring counter
-  `u_mon.u_cnt.g_loss[0].count_reg[6]`, whose RTL is that of release 1.1. The hold repair put 300 ps
-  of buffers on it against the port's 50 ps minimum delay. Registering the loss sums would move the
-  counter update into the phase in which a register read samples it, so the remedy needs a change of
-  the read path that is not made yet. The layout before the builder's bypass fix had +20.9 ps.
 - `make netlist-checks` was not run on the core column's final hit sum, which takes no reset, so the
   start from unknown values and the luminosity netlist test are still to be repeated on it.
   `make netlist-upset` does not upset `LUMI_CTRL`, and `make netlist-equiv-units` was not run.
