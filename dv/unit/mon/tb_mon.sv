@@ -218,6 +218,14 @@ module tb_mon;
   int    bcr_crossing;
   bit    rsp_due;
 
+  // service order after a reset: sources driven one by one
+  bit    order_on;
+  bit    order_rb;
+  bit    order_lumi;
+  bit    order_ready;
+  bit    order_keep_mon;
+  int    order_kinds[$];
+
   // injection observations
   int    pulse_first_crossing;
   int    pulse_first_phase;
@@ -344,6 +352,13 @@ module tb_mon;
     s_rb_addr    = 8'h30;
     s_rb_data    = 16'(rb_sent);
     m_svc_ready  = m_svc_valid && (!svc_on || (bx_phase == 4'd7 && draw(ready_percent)));
+    if (order_on) begin
+      s_lumi_valid = order_lumi;
+      s_rb_valid   = order_rb;
+      s_rb_data    = 16'hA5;
+      m_svc_ready  = m_svc_valid && order_ready && bx_phase == 4'd7 &&
+          !(order_keep_mon && m_svc_block[63:56] == `LROC_BT_MONITOR);
+    end
 
     latency_written = latency_pending;
     latency_pending = 1'b0;
@@ -369,6 +384,12 @@ module tb_mon;
   // both wait, and every source keeps its order.
   function automatic void service_edge();
     int kind;
+    if (order_on) begin
+      if (svc_hs) order_kinds.push_back(svc_seen[63:56]);
+      if (rb_hs) order_rb = 1'b0;
+      if (lumi_hs) lumi_sent++;
+      return;
+    end
     if (!svc_on) return;
     if (svc_hs) begin
       kind = svc_seen[63:56];
@@ -629,6 +650,59 @@ module tb_mon;
              rb_seen);
   endtask
 
+  // The lane takes nothing until monitoring and luminosity blocks both wait
+  // behind a held register block, so the first choice between the two after
+  // a periphery reset is seen. Monitoring is off until the register block is
+  // held, because an empty slot takes the first block at once.
+  task automatic service_after_reset(string when);
+    int expected[5];
+    expected         = '{`LROC_BT_REGISTER, `LROC_BT_MONITOR, `LROC_BT_LUMI_DATA,
+                         `LROC_BT_MONITOR, `LROC_BT_LUMI_DATA};
+    order_on         = 1'b1;
+    order_rb         = 1'b0;
+    order_lumi       = 1'b0;
+    order_ready      = 1'b0;
+    order_keep_mon   = 1'b0;
+    cfg_mon_interval = 16'd0;
+    reset_dut();
+    order_kinds.delete();
+
+    // register block held
+    order_rb = 1'b1;
+    crossings(4);
+    check(!order_rb && m_svc_valid && m_svc_block[63:56] == `LROC_BT_REGISTER,
+          $sformatf("%s: register block not held", when));
+
+    // both kinds wait behind it
+    cfg_mon_interval = 16'd1;
+    order_lumi       = 1'b1;
+    crossings(20);
+    check(order_kinds.size() == 0, $sformatf("%s: a block left while the lane took none", when));
+
+    // the lane takes one block per crossing
+    order_ready = 1'b1;
+    crossings(8);
+    check(order_kinds.size() >= 5, $sformatf("%s: %0d blocks left in 8 crossings", when,
+                                             order_kinds.size()));
+    for (int k = 0; k < 5 && k < order_kinds.size(); k++)
+      check(order_kinds[k] == expected[k], $sformatf(
+            "%s: block %0d after the reset has type 0x%02h, expected 0x%02h", when, k,
+            order_kinds[k], expected[k]));
+  endtask
+
+  // The second reset comes while a monitoring block is held, so the turns
+  // alone would give luminosity the next slot.
+  task automatic test_service_reset();
+    service_after_reset("first reset");
+    order_keep_mon = 1'b1;
+    crossings(4);
+    check(m_svc_valid && m_svc_block[63:56] == `LROC_BT_MONITOR &&
+          order_kinds[$] == `LROC_BT_LUMI_DATA,
+          "no monitoring block held after a luminosity block before the second reset");
+    service_after_reset("second reset");
+    $display("service_reset: %0d blocks after the second reset", order_kinds.size());
+  endtask
+
   task automatic test_inject();
     reset_dut();
     injection(1'b1, 3, 4, 5);
@@ -712,13 +786,19 @@ module tb_mon;
     s_rb_data        = '0;
     m_svc_ready      = 1'b0;
     svc_on           = 1'b0;
+    order_on         = 1'b0;
+    order_rb         = 1'b0;
+    order_lumi       = 1'b0;
+    order_ready      = 1'b0;
+    order_keep_mon   = 1'b0;
 
     case (test_name)
-      "counters": test_counters();
-      "stamps":   test_stamps();
-      "inject":   test_inject();
-      "service":  test_service();
-      default:    fail({"unknown test ", test_name});
+      "counters":      test_counters();
+      "stamps":        test_stamps();
+      "inject":        test_inject();
+      "service":       test_service();
+      "service_reset": test_service_reset();
+      default:         fail({"unknown test ", test_name});
     endcase
 
     $display("%s: %0d crossings, %0d checks", test_name, crossing, checks);
