@@ -78,6 +78,15 @@ class lroc_counter;
     certain.push_back(32'h3FFF_FFFF);
   endfunction
 
+  // an increment already added that may no longer happen
+  function void relax(int index);
+    certain[index] = 32'h3FFF_FFFF;
+  endfunction
+
+  function int last_index();
+    return possible.size() - 1;
+  endfunction
+
   // A monitoring block can carry a value sampled before the clear, so the
   // increments are kept and counted from the last clear before the sample.
   function void clear(int crossing);
@@ -332,6 +341,7 @@ class lroc_model;
   // desync (section 8.3): regions upset by the testbench, and the
   // crossings where the desync status is set for sure or may be set
   int                stamp_upset_at[int];
+  int                desync_count_at[int];
   int                desync_may_from = 32'h3FFF_FFFF;
   int                desync_sure_from = 32'h3FFF_FFFF;
   int                desync_end_lo   = 32'h3FFF_FFFF;
@@ -732,6 +742,7 @@ class lroc_model;
 
   function void write_register(int n, int address, int data);
     int mask;
+    int previous;
     if (address == `LROC_REG_CNT_CLEAR) begin
       if (data[0]) begin
         foreach (cnt[a]) cnt[a].clear(n);
@@ -751,8 +762,10 @@ class lroc_model;
     end
     if (address == `LROC_REG_MODE && data[`LROC_MODE_TREE] != tree_format())
       format_change(n, data[`LROC_MODE_TREE]);
+    previous      = regs[address];
     regs[address] = data & mask;
     case (address)
+      `LROC_REG_DSY_INTERVAL: desync_interval_write(n, previous);
       `LROC_REG_MON_INTERVAL: mon_written = n;
       `LROC_REG_LATENCY: latency_changed(n);
       `LROC_REG_ORBIT: begin
@@ -1440,25 +1453,54 @@ class lroc_model;
 
   function void stamp_upset(int n, int region);
     stamp_upset_at[region] = n;
+    if (regs[`LROC_REG_DSY_INTERVAL] != 0) desync_checks_start(n, region);
+  endfunction
+
+  // The first check of an upset region falls within one sweep from n
+  function void desync_checks_start(int n, int region);
+    stamp_upset_at[region]  = n;
     cnt[`LROC_REG_CNT_DESYNC].add(n, n + stamp_sweep());
+    desync_count_at[region] = cnt[`LROC_REG_CNT_DESYNC].last_index();
     if (n < desync_may_from || desync_end_hi < n) desync_may_from = n;
     desync_sure_from = n + stamp_sweep();
     desync_end_lo    = 32'h3FFF_FFFF;
     desync_end_hi    = 32'h3FFF_FFFF;
   endfunction
 
-  // Every reload brings the upset regions back in step. The desync status
-  // ends one effective latency after the reload reaches the regions.
+  // Checks switched on or off while a region is out of step
+  function void desync_interval_write(int n, int previous);
+    if (previous == 0 && regs[`LROC_REG_DSY_INTERVAL] != 0) begin
+      foreach (stamp_upset_at[region])
+        if (!desync_count_at.exists(region)) desync_checks_start(n, region);
+    end else if (previous != 0 && regs[`LROC_REG_DSY_INTERVAL] == 0) begin
+      foreach (desync_count_at[region])
+        if (n < stamp_upset_at[region] + stamp_sweep())
+          lroc_report::model_undecided(
+              "stamp checks switched off before an upset region was checked");
+    end
+  endfunction
+
+  // Every reload brings the upset regions back in step. A region reloaded
+  // before the checks have surely reached it may never be counted, and the
+  // desync status is then never sure. The status ends one effective latency
+  // after the reload reaches the regions.
   function void stamps_reloaded(int n);
     if (stamp_upset_at.size() == 0) return;
     foreach (stamp_upset_at[region]) begin
       int sweep;
       sweep = stamp_sweep() - LROC_COUNT_DELAY;
-      for (int check = stamp_upset_at[region] + sweep; check < n; check += sweep)
-        cnt[`LROC_REG_CNT_DESYNC].maybe(check);
+      if (desync_count_at.exists(region)) begin
+        if (n < stamp_upset_at[region] + stamp_sweep()) begin
+          cnt[`LROC_REG_CNT_DESYNC].relax(desync_count_at[region]);
+          if (n < desync_sure_from) desync_sure_from = 32'h3FFF_FFFF;
+        end
+        for (int check = stamp_upset_at[region] + sweep; check < n; check += sweep)
+          cnt[`LROC_REG_CNT_DESYNC].maybe(check);
+      end
       reload_region(n, region);
     end
     stamp_upset_at.delete();
+    desync_count_at.delete();
     desync_end_lo = n + 1 + latency() + `LROC_LAT_OFFSET - 2;
     desync_end_hi = n + 1 + latency() + `LROC_LAT_OFFSET + 2;
   endfunction
@@ -1492,6 +1534,7 @@ class lroc_model;
     latency_write = -1000000;
     colmask_prev  = 0;
     stamp_upset_at.delete();
+    desync_count_at.delete();
     desync_may_from  = 32'h3FFF_FFFF;
     desync_sure_from = 32'h3FFF_FFFF;
     desync_end_lo    = 32'h3FFF_FFFF;
