@@ -189,6 +189,57 @@ class lroc_test_desync extends lroc_error_test;
 endclass
 
 // -----------------------------------------------------------------------------
+// Stamp upset reloaded by a BCR before any check, then an upset that is found
+// -----------------------------------------------------------------------------
+// The stamp checks are off from before the upset until after the reload, so
+// no check can have read the moved stamp and nothing may be counted. The
+// second upset, with the checks on, shows that the check still counts.
+class lroc_test_desync_reload extends lroc_error_test;
+  localparam int UP_COL = 12;
+  localparam int UP_ROW = 80;
+  localparam int ORBIT  = 200;
+
+  function new();
+    super.new("desync_reload");
+  endfunction
+
+  virtual function void build();
+    int h;
+    int d;
+    int first;
+    int b;
+    int on;
+    int sweep;
+    int upset;
+    latency = 40;
+    sweep   = n_col() * `LROC_REGIONS * 3;
+    h = env.setup(latency);
+    d = env.write(`LROC_REG_DSY_INTERVAL, 0, h);
+    d = env.write(`LROC_REG_ORBIT, ORBIT, d);
+    first = env.bcr(d + 1) - LROC_CMD_EFFECT;
+
+    // upset and reload with the checks off
+    env.stamp_upset(first + 60, UP_COL, UP_ROW, 37);
+    b = env.bcr(first + ORBIT);
+    if (b - LROC_CMD_EFFECT != first + ORBIT)
+      lroc_report::error("desync test: BCR frame off the orbit");
+    void'(env.read(`LROC_REG_STATUS, b + 10));
+
+    // checks on, one check every third crossing, and a whole sweep
+    on = env.write(`LROC_REG_DSY_INTERVAL, 1, b + 30);
+    void'(env.read(`LROC_REG_CNT_DESYNC, on + sweep + 40));
+    void'(env.read(`LROC_REG_STATUS, on + sweep + 60));
+
+    // a second upset with the checks on is found within one sweep
+    upset = on + sweep + 100;
+    env.stamp_upset(upset, UP_COL, UP_ROW, 37);
+    void'(env.read(`LROC_REG_CNT_DESYNC, upset + sweep + 40));
+    void'(env.read(`LROC_REG_STATUS, upset + sweep + 60));
+    budget = upset + sweep + 1500;
+  endfunction
+endclass
+
+// -----------------------------------------------------------------------------
 // Frame tags ahead of and behind the chip's tag counter
 // -----------------------------------------------------------------------------
 class lroc_test_tag_check extends lroc_error_test;
@@ -830,6 +881,7 @@ class lroc_tests_errors;
       "bcr_inflight":            begin lroc_test_bcr_inflight t = new; return t; end
       "desync":                  begin desync_test = new(1); return desync_test; end
       "desync_resync":           begin desync_test = new(4); return desync_test; end
+      "desync_reload":           begin lroc_test_desync_reload t = new; return t; end
       "tag_check":               begin lroc_test_tag_check t = new; return t; end
       "scrub":                   begin lroc_test_scrub t = new; return t; end
       "clear_auto":              begin clear_test = new(1'b0); return clear_test; end
