@@ -120,7 +120,7 @@ The cases found by reading the plan a second time are listed below.
      - A stamp reload that corrects a region moves its stored hits into another event, and the desync flag has already cleared.
      - medium
      - A reload that changes a region's stamp frees its untagged entries and counts them as losses. Desync stays set for one effective latency after the reload. A latency write frees every untagged entry and sets the gap flag (interface 8.3).
-     - ``region_reload``, ``top2_err_desync_resync`` (upset stamp, resync by BCR, losses counted, desync status held one effective latency) and ``top2_err_latency_write``.
+     - ``region_reload``, ``top2_err_desync_resync`` (upset stamp, resync by BCR, losses counted, desync status held one effective latency), ``top2_err_desync_reload`` (a stamp upset that a BCR mends before any check is never counted) and ``top2_err_latency_write``.
    * - 6
      - A periphery reset pulse shorter than a crossing is never seen by the matrix domain.
      - high
