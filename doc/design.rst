@@ -1357,9 +1357,40 @@ and its stamp and register upsets reach into the regions through hierarchical na
 checkers of ``dv/tb/tb_chip.f`` are bound in its top, and the core column's checker, listed in
 ``dv/tb/tb_chip.lroc_ccol.f``, is bound inside the block, which the runner verilates with that list.
 A checker bound into the block from the top's list sees only the block's generated wrapper, whose
-ports do not include the column's internal nets. The gate and DFG optimizations are off in both
-matrix models, so that the regions of a column share one copy of their code. The simulator compiles
-each of its tests for itself, because its random start state needs a compile per run.
+ports do not include the column's internal nets. The simulator compiles each of its tests for
+itself, because its random start state needs a compile per run.
+
+The three models that hold whole core columns (the core column bench, the two-column model and the
+full-matrix model) are verilated with the gate, DFG and table optimizations off, so that the regions
+of a column share one copy of their code. The gate optimization gives each region logic of its own.
+The table optimization turns a region's case statements into table lookups and gives the index
+variable of each lookup a number of its own, which alone keeps otherwise equal region functions
+apart. Without it the region C++ of the full-matrix block fell from 40 MB to 0.14 MB (the block from
+58 MB to 18 MB) and that of the two-column model from 83 MB to 0.3 MB. The core column bench keeps
+code per region even so (51 MB, from 114 MB), because the messages of the region-buffer checker's
+assertions name their instance. Verilator places the coverage points before these optimizations.
+The two-column model declared the same 12,693 points with and without the table optimization, and
+the twelve core column runs gave the same points, the same cover-point counts and the same logs.
+All 38 full-matrix tests passed with the ``FIGURE`` lines of the README.
+
+The CPU time of the builds and runs that the options changed is given below. Each pair was measured
+on the 8-core machine while other jobs kept it loaded to about twice its cores, which raises CPU
+times, so the figures compare with each other and not with an idle run. The short
+``target_trailer`` run is its first 200 triggers (``+TRIGGERS=200``, 9,025 crossings), which gave
+the same log with and without the table optimization.
+
+============================================ ============ ===========
+Build or run                                 Before (s)   After (s)
+============================================ ============ ===========
+Core column bench, build                     715          396
+Core column bench, its 12 runs               563          238
+Full-matrix model, build                     716          508
+Full-matrix ``target_trailer``, short        71.5         44.8
+============================================ ============ ===========
+
+Under the same load the two-column build took 368 s and its 75 runs 1,041 s, and the 38
+full-matrix runs 2,853 s, with ``target_trailer`` at 534 s and ``target_lumi`` at 583 s. The idle CI
+run of the README gave 436 s, 1,084 s, 2,235 s, 454 s and 462 s with the table optimization on.
 
 Verilator splits each model's C++ into files of about 20,000 statements and its functions at 3,000
 statements, and joins the files into 32 groups, whatever the number of slots. Each group compiles in
@@ -1386,6 +1417,12 @@ made by a waiting process would bring the evaluation at every step back. A profi
 column base, its FIFO and its checker, 17% to copying the block's ports across its wrapper, 7% to the
 periphery with its checkers, and about 1% to the testbench's classes. The change took the first 10,000
 crossings of ``target_trailer`` from 134 s to 69 s of CPU time, with the same ``FIGURE`` lines.
+
+A later profile, of ``target_trailer`` with 60 triggers and of ``target_lumi`` with a 300-crossing
+orbit, gave the testbench's classes about 1% of the time in both, the sensor and luminosity models
+included, so their per-hit work is not worth cutting. The regions took 28% and 31%, the column's
+own code 23% and 19%, the block's trigger evaluation 16% and 15%, and the port copies across the
+block's wrapper 11% and 10%. Both profiles were taken with the table optimization still on.
 
 9.3 Scheduling and memory
 -------------------------
