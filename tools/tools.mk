@@ -197,7 +197,7 @@ NET_RUN = TMPDIR=/tmp SYN_STAGES=$(abspath $(NET_DIR))/stages \
 .PHONY: netlist-checks $(NET_CHECKS)
 
 netlist-checks:
-	@rm -rf $(NET_DIR)/results
+	@rm -rf $(NET_DIR)/results && mkdir -p $(BUILD)
 	@status=0; \
 	for check in $(NET_CHECKS); do \
 	  $(MAKE) $$check > $(BUILD)/netlist_checks_$$check.log 2>&1 || status=1; \
