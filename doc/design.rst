@@ -1258,10 +1258,12 @@ Target                        Check
                               ``lane_o``, ``trim_o`` and ``inj_o`` is checked for X or Z at each falling
                               ``clk_per`` edge from crossing E to the end of the test
 ``make netlist-upset``        Test ``scrub`` with seed 14 (``top2_err_scrub`` on the RTL): one copy of
-                              each of the 18 voted registers is upset in mid-traffic, then two copies
-                              of ``INJ_WIDTH``, and the register values and the correction count are
-                              read back and compared with the model (``LUMI_CTRL``, the nineteenth
-                              voted register, is not upset)
+                              each of 18 voted registers is upset in mid-traffic, then two copies of
+                              ``INJ_WIDTH``. Counting is then enabled with 64-crossing orbits and
+                              ``k`` = 4, and the enable bit and the low bit of ``k`` are upset in one
+                              copy of ``LUMI_CTRL`` halfway through nibble 0. The register values and
+                              the correction count are read back and compared with the model, and
+                              nibble 0 must hold counts and be compared in full
 ``make netlist-desync``       Test ``desync`` with seed 12 (``top2_err_desync`` on the RTL): the stamp
                               of one region is moved by 37 in mid-traffic, and the hits that the
                               resync drops in that region are counted and compared with the model

@@ -423,11 +423,21 @@ module lroc_tb;
   end
 `endif
 
+  // The configuration unit stores INJ_DELAY and LUMI_CTRL without their
+  // unused bits, so a register mask is packed to the bits of the copies.
+  function automatic logic [15:0] copy_mask(int address, logic [15:0] mask);
+    case (address)
+      `LROC_REG_INJ_DELAY: return {mask[15:12], mask[8:0]};
+      `LROC_REG_LUMI_CTRL: return {mask[`LROC_LUMI_K], mask[`LROC_LUMI_EN]};
+      default:             return mask;
+    endcase
+  endfunction
+
   task automatic upset_copies(lroc_upset upset);
     logic [15:0] mask;
     logic [ 2:0] copies;
     bit          double;
-    mask   = upset.mask;
+    mask   = copy_mask(upset.address, upset.mask);
     copies = upset.copies;
     double = (copies == 3'b011) || (copies == 3'b101) || (copies == 3'b110);
     case (upset.address)
@@ -449,6 +459,7 @@ module lroc_tb;
       `LROC_REG_PIX_ADDR:     `LROC_TB_FLIP_COPIES(u_pix_addr)
       `LROC_REG_PIX_DATA:     `LROC_TB_FLIP_COPIES(u_pix_data)
       `LROC_REG_PIX_CMD:      `LROC_TB_FLIP_COPIES(u_pix_cmd)
+      `LROC_REG_LUMI_CTRL:    `LROC_TB_FLIP_COPIES(u_lumi_ctrl)
       default: lroc_report::error($sformatf("no voted register at %h", upset.address));
     endcase
   endtask

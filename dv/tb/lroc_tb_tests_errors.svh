@@ -250,6 +250,11 @@ endclass
 // Scrubbing of the voted registers under traffic
 // -----------------------------------------------------------------------------
 class lroc_test_scrub extends lroc_error_test;
+  localparam int LUMI_ORBIT = 64;
+  localparam int LUMI_K = 4;
+  int lumi_upset = -1;
+  bit lumi_off = 1'b0;
+
   function new();
     super.new("scrub");
     budget = 4000;
@@ -260,6 +265,7 @@ class lroc_test_scrub extends lroc_error_test;
     int t;
     int at;
     int last_hit;
+    int enabled;
     lroc_rng rng;
     latency = 50;
     h       = env.setup(latency, 2);
@@ -289,7 +295,54 @@ class lroc_test_scrub extends lroc_error_test;
     env.copy_upset(at + 70, `LROC_REG_INJ_WIDTH, 3'b101, 16'h000A);
     void'(env.read(`LROC_REG_INJ_WIDTH, at + 90));
     void'(env.read(`LROC_REG_CNT_CORRECT, at + 110));
-    budget = last_hit + 2500;
+
+    // LUMI_CTRL with counting on, upset once nibble 0 has begun
+    enabled = env.write(`LROC_REG_ORBIT, LUMI_ORBIT, at + 130);
+    enabled = env.write(`LROC_REG_LUMI_CTRL, (LUMI_K << 4) | 1, enabled + 1);
+    env.note(enabled + LROC_LUMI_FIRST + LUMI_ORBIT + 20);
+    budget = lroc_env::max2(last_hit + 2500, enabled + 4000);
+  endfunction
+
+  // One copy of the enable bit and of k's low bit is flipped halfway through
+  // nibble 0, which counts background hits. A vote that failed would stop the
+  // count or lengthen the nibble, and its blocks would then differ from the
+  // model's. Counting is disabled once nibble 0 has ended, so that no later
+  // readout is cut off by the end of the test.
+  virtual function void on_crossing(int n);
+    lroc_lumi_nibble nibble;
+    super.on_crossing(n);
+    if (lumi_upset >= 0 && !lumi_off && env.model.lumi.ended.size() > 0) begin
+      void'(env.write(`LROC_REG_LUMI_CTRL, 0, n + 1));
+      lumi_off = 1'b1;
+    end
+    nibble = env.model.lumi.nib;
+    if (lumi_upset >= 0 || nibble == null) return;
+    lumi_upset = nibble.first + LROC_LUMI_DEPTH + (LUMI_ORBIT << LUMI_K) / 2;
+    env.sensor.background(n + 1, nibble.first + (LUMI_ORBIT << LUMI_K) - 1, 1.0e-4, 2.0e-6);
+    env.copy_upset(lumi_upset, `LROC_REG_LUMI_CTRL, 1 << (`LROC_REG_LUMI_CTRL % 3), 16'h0011);
+    void'(env.read(`LROC_REG_LUMI_CTRL, lumi_upset + 20));
+    void'(env.read(`LROC_REG_CNT_CORRECT, lumi_upset + 40));
+    env.note(nibble.first + (LUMI_ORBIT << LUMI_K) + LROC_LUMI_DEPTH + LROC_LUMI_LAG + 20);
+    lroc_report::info($sformatf("LUMI_CTRL upset in crossing %0d, nibble %0d from hit crossing %0d",
+                                lumi_upset, nibble.number, nibble.first));
+  endfunction
+
+  // The upset must fall inside a nibble with counts that was compared in full.
+  virtual function void end_reads(int from);
+    bit seen;
+    seen = 1'b0;
+    foreach (env.model.lumi.ended[k]) begin
+      lroc_lumi_nibble nibble;
+      nibble = env.model.lumi.ended[k];
+      if (lumi_upset >= 0 && nibble.first + LROC_LUMI_DEPTH < lumi_upset &&
+          nibble.last + LROC_LUMI_DEPTH > lumi_upset && nibble.bin.size() > 0 &&
+          nibble.received == nibble.words() + 1)
+        seen = 1'b1;
+    end
+    if (!seen)
+      lroc_report::error($sformatf("LUMI_CTRL upset in crossing %0d not in a compared nibble with counts",
+                                   lumi_upset));
+    super.end_reads(from);
   endfunction
 endclass
 
