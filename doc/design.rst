@@ -1244,7 +1244,7 @@ Target                        Check
 ``make netlist-equiv``        Two equivalence proofs against the RTL: the region, and the chip run's
                               netlist (periphery and both core columns) with the 768 regions as black
                               boxes compared at their pins
-``make netlist-equiv-units``  Thirteen smaller proofs of the same netlist: the region, the core column
+``make netlist-equiv-units``  Fifteen smaller proofs of the same netlist: the region, the core column
                               with its regions as black boxes, each periphery unit, and the top level
                               with the columns and the periphery units as black boxes
 ``make netlist-test``         Test ``windows`` with seed 11 (``top2_readout_windows`` on the RTL):
