@@ -1241,12 +1241,14 @@ Target                        Check
 ============================= ========================================================================
 ``make netlist``              Synthesis of the layout build, with the cell count and the worst slack
                               of the chip run read from the reports, and no negative slack
-``make netlist-equiv``        Two equivalence proofs against the RTL: the region, and the chip run's
-                              netlist (periphery and both core columns) with the 768 regions as black
-                              boxes compared at their pins
-``make netlist-equiv-units``  Fifteen smaller proofs of the same netlist: the region, the core column
-                              with its regions as black boxes, each periphery unit, and the top level
-                              with the columns and the periphery units as black boxes
+``make netlist-equiv``        Three equivalence proofs: the region and the column run's core column
+                              against the RTL, and the chip run's netlist (periphery and both core
+                              columns) with the 768 regions as black boxes compared at their pins,
+                              against the RTL with the column run's core column in place of its RTL
+``make netlist-equiv-units``  Sixteen smaller proofs of the same netlist: the region, the column run's
+                              core column against the RTL and the chip run's against the column
+                              run's, each with its regions as black boxes, each periphery unit, and
+                              the top level with the columns and the periphery units as black boxes
 ``make netlist-test``         Test ``windows`` with seed 11 (``top2_readout_windows`` on the RTL):
                               windows of two to four crossings, offsets and overlapping windows, with
                               every event checked by the scoreboard against the reference model
