@@ -246,10 +246,12 @@ $(NET_NETLIST): $(NET_SOURCES)
 	echo $$((SECONDS - start)) > $(NET_DIR)/synth_time.txt
 	cat $(NET_DIR)/chip.v $(NET_DIR)/region.v > $@
 
-# Equivalence. netlist-equiv proves the region, and then the chip run's netlist
-# (periphery and core columns) with the regions as black boxes compared at their
-# pins. netlist-equiv-units proves the core column and each periphery unit alone,
-# and the top level with all of them as black boxes, which takes minutes.
+# Equivalence. netlist-equiv proves the region and the column run's netlist, and
+# then the chip run's netlist (periphery and core columns) with the regions as
+# black boxes compared at their pins, against the RTL with the column run's
+# netlist as its core column. netlist-equiv-units proves the core column of both
+# runs and each periphery unit alone, and the top level with all of them as black
+# boxes, which takes minutes.
 NET_EQ_BUDGET ?= 3600
 
 .PHONY: netlist-equiv-units
