@@ -1261,12 +1261,14 @@ Target                        Check
 ============================= ========================================================================
 ``make netlist``              Synthesis of the layout build, with the cell count and the worst slack
                               of the chip run read from the reports, and no negative slack
-``make netlist-equiv``        Two equivalence proofs against the RTL: the region, and the chip run's
-                              netlist (periphery and both core columns) with the 768 regions as black
-                              boxes compared at their pins
-``make netlist-equiv-units``  Thirteen smaller proofs of the same netlist: the region, the core column
-                              with its regions as black boxes, each periphery unit, and the top level
-                              with the columns and the periphery units as black boxes
+``make netlist-equiv``        Three equivalence proofs: the region and the column run's core column
+                              against the RTL, and the chip run's netlist (periphery and both core
+                              columns) with the 768 regions as black boxes compared at their pins,
+                              against the RTL with the column run's core column in place of its RTL
+``make netlist-equiv-units``  Sixteen smaller proofs of the same netlist: the region, the column run's
+                              core column against the RTL and the chip run's against the column
+                              run's, each with its regions as black boxes, each periphery unit, and
+                              the top level with the columns and the periphery units as black boxes
 ``make netlist-test``         Test ``windows`` with seed 11 (``top2_readout_windows`` on the RTL):
                               windows of two to four crossings, offsets and overlapping windows, with
                               every event checked by the scoreboard against the reference model
@@ -1278,10 +1280,12 @@ Target                        Check
                               ``lane_o``, ``trim_o`` and ``inj_o`` is checked for X or Z at each falling
                               ``clk_per`` edge from crossing E to the end of the test
 ``make netlist-upset``        Test ``scrub`` with seed 14 (``top2_err_scrub`` on the RTL): one copy of
-                              each of the 18 voted registers is upset in mid-traffic, then two copies
-                              of ``INJ_WIDTH``, and the register values and the correction count are
-                              read back and compared with the model (``LUMI_CTRL``, the nineteenth
-                              voted register, is not upset)
+                              each of 18 voted registers is upset in mid-traffic, then two copies of
+                              ``INJ_WIDTH``. Counting is then enabled with 64-crossing orbits and
+                              ``k`` = 4, and the enable bit and the low bit of ``k`` are upset in one
+                              copy of ``LUMI_CTRL`` halfway through nibble 0. The register values and
+                              the correction count are read back and compared with the model, and
+                              nibble 0 must hold counts and be compared in full
 ``make netlist-desync``       Test ``desync`` with seed 12 (``top2_err_desync`` on the RTL): the stamp
                               of one region is moved by 37 in mid-traffic, and the hits that the
                               resync drops in that region are counted and compared with the model
