@@ -20,14 +20,14 @@ to four scrambled 64b/66b-style lanes. The design is Verilog-2005 and the testbe
                      v                             |   drain, drop | heads             | blocks
                 +----------+  pixel access         |               |             +----------+
                 | lroc_cfg |--------------------+  |               |             | lroc_mon |
-                +----------+                    |  |               |             +----------+
-                                                v  v               |                  ^ loss sums
-  clk_per 400 MHz                      control word, one per crossing                 | stalls
+                +----------+                    |  |               |             | lroc_lumi|
+                                                v  v               |             +----------+
+  clk_per 400 MHz                      control word, one per crossing                 ^ loss and hit sums, stalls
  - - - - - - - - - - - - - - - - - - - - - - - - | - - - - - - - - | - - - - - - - - -|- - - - -
   clk_bx 40 MHz                                  v                 |                  |
              +--------------------------------------+       +-----------+             |
  disc_i ---->| lroc_ccol x32: column base,          |------>| lroc_eoc  |x32 ---------+
- inj_o  <----| drain tree, markers, loss sum,       |       | hit FIFO, |
+ inj_o  <----| drain tree, markers, count sums,     |       | hit FIFO, |
  trim_o <----| 384 x lroc_region (with lroc_rbuf)   |       | markers   |
              +--------------------------------------+       +-----------+
 ```
@@ -51,6 +51,11 @@ to four scrambled 64b/66b-style lanes. The design is Verilog-2005 and the testbe
   x^58+x^39+1 scrambler and a 66:32 gearbox.
 - Triplicated, scrubbed global registers, pixel configuration access with broadcast, counters,
   bunch counter, stamp reload and desync check, and an injection sequencer.
+- Region hit counts for luminosity: every region hit, summed over the 32 columns in a pipeline of
+  fixed depth, is counted in the bin of its own crossing's bunch count, over nibbles of 2^k orbits
+  (k from 4 to 15). Two banks of 2,048 by 39 bits (RAM macros) count and read out in turn, and the
+  histograms go out as luminosity blocks on lane 0's service share, with a voted enable, nibble
+  extension when the readout is late, flags, status registers and a counter of extended nibbles.
 
 The ports, registers, formats and timing are specified in `doc/interface.rst`, the units, their
 pipelines and the verification method in `doc/design.rst`, and the plan review in
@@ -116,6 +121,7 @@ region-format item now goes from that register straight to the packer while the 
 | Busy at twice design occupancy, four-crossing windows, two lanes, 1,000 triggers at 1 MHz | no crossing with `busy_o` high | none | `target_busy` |
 | Column stalls with 63 events queued at twice design occupancy, four-crossing windows, request mode | none (a counted backstop) | none, 1,793 hits in 63 events | `target_queue` |
 | Mean one-crossing event at design occupancy | under 200 bits | 170.4 bits of records with sync headers, 188.9 bits sent with padding at the default hold, 14.8% of one lane at 1 MHz | `target_trailer` |
+| Luminosity nibble, full 3,564-bunch orbit, k = 4, design occupancy, 1 MHz Poisson triggers, one-crossing windows, one lane | every bin equal to the model's, no nibble extended, no trailer later than 80 crossings | nibble 0 (16 orbits) equal in all 3,564 bins, 208,896 counts, not extended, read out in 29,404 crossings; trailers 37 crossings at most over 2,157 events | `target_lumi` |
 
 The same targets in the tree format (`MODE` bit 1) are measured on seeds of their own. The directed
 first-row run fills the first region row of core column 0 in all four regions at all four offsets of a
