@@ -1318,43 +1318,45 @@ RTL run.
 8.3 Results
 -----------
 
-The results of one run of ``make netlist-checks`` from an empty build folder on the release 1.2
-RTL (commit ``8c65077``) are listed below. It took 36.3 minutes with four threads on a machine
-loaded by other jobs, beside a layout run. Times are wall times.
+The results of one run of ``make netlist-checks`` from an empty netlist folder on the release 1.2
+RTL (commit ``a2dc358`` with the checks of commit ``bcad9f0``) are listed below. It took 9.5
+minutes on a machine shared with other runs. Times are wall times.
 
 ====================== ======= =========================================================== ========
 Check                  Result  Figures                                                     Time
 ====================== ======= =========================================================== ========
-Synthesis              Pass    1,179,049 cells: 132,265 outside the regions and 768         361 s
+Synthesis              Pass    1,179,307 cells: 132,523 outside the regions and 768         81 s
                                regions of 1,363 cells; worst setup slack of the chip run
-                               +181.6 ps
-Equivalence            Pass    Region, 1,363 cells (5 s); chip run with 768 regions and     1,176 s
-                               the 2 RAM macros as black boxes (1,171 s)
-Top-level test         Pass    1,025 crossings, 24 events, 57 hits                          46 s
-Tree format test       Pass    1,569 crossings, 22 events, 236 hits                         41 s
-Luminosity test        Pass    4,413 crossings, 3 nibbles with 192 bins and 2,677 counted   55 s
+                               +202.7 ps
+Equivalence            Pass    3 of 3 proofs: the region, the column run's core column,     159 s
+                               and the chip run with the column run's netlist as its
+                               core columns and the 2 RAM macros as black boxes
+Top-level test         Pass    1,025 crossings, 24 events, 57 hits                          8 s
+Tree format test       Pass    1,569 crossings, 22 events, 236 hits                         10 s
+Luminosity test        Pass    4,413 crossings, 3 nibbles with 192 bins and 2,677 counted   23 s
                                hits compared, 103 events, 69 hits read out
-Start from X           Pass    Every output known in 4,095 ``clk_per`` cycles from          8 s
+Start from X           Pass    Every output known in 4,095 ``clk_per`` cycles from          5 s
                                crossing 4 (414 crossings), and unknown in the first 11
                                cycles
-Copy upsets            Pass    534 copy flops named; 1,454 crossings, 31 events, 15 hits    98 s
-Stamp upset            Pass    9 stamp flops named; 2,130 crossings, 52 events, 52 hits     137 s
-Stamp upset, resync    Pass    9 stamp flops named; 4,558 crossings, 30 events, 30 hits     253 s
+Copy upsets            Pass    534 copy flops named, ``LUMI_CTRL`` among the 19 registers;  83 s
+                               3,029 crossings, 31 events, 15 hits
+Stamp upset            Pass    9 stamp flops named; 2,130 crossings, 52 events, 52 hits     68 s
+Stamp upset, resync    Pass    9 stamp flops named; 4,558 crossings, 30 events, 30 hits     130 s
 ====================== ======= =========================================================== ========
 
-A second run on commit ``8843aea``, which takes the builder's direct item from a flop, passed all
-nine checks with the same simulation figures in 19.7 minutes on a less loaded machine: 1,179,150
-cells with +202.7 ps of setup slack in the chip run (80 s), and the equivalence in 540 s.
+The direct proof of the chip run against the RTL, with the regions as black boxes, was left
+undecided within its 3,600 s budget on the RTL before commit ``a2dc358`` (it stopped on the drop
+count sum of 384 regions), and passed in 2,180 s after it. The proof in two steps above replaces
+it: the column run's netlist is proved equal to the column's RTL, and the chip run is proved
+equal to an RTL top whose core columns are that netlist.
 
 In the luminosity test the netlist's two RAM macros run on the project's own model of the macro
 (``dv/models/fakeram7_2048x39.v``), whose words start unknown like every register of the netlist
 and are cleared by the sweep after the periphery reset.
 
-``make netlist-equiv-units`` was not run on the current RTL. Its last run, before the register on
-the effective latency and the builder's change to the trailer's matrix-reset flag, passed all 13
-proofs in 374 s: the region, the core column (15,121 cells with 384 regions as black boxes, 320 s),
-ten periphery units of 17 (``lroc_rst``) to 27,882 cells (``lroc_trig``, 15 s at most), and the top
-level (7 cells with 16 black boxes).
+``make netlist-equiv-units`` passed all 16 proofs on the same commit in 152 s: the region, the
+core column of the column run against its RTL, the core column of the chip run against that
+netlist, the periphery units and the top level. The slowest was the chip run's core column (122 s).
 
 To show that the checks can fail, one ``NAND2x1`` cell of a copy of the region's netlist was made an
 ``AND2x2``. The region proof reported the copy not equivalent, and the top-level test failed on it
