@@ -229,21 +229,21 @@ RAM macros compared at their pins: the region (1,517 cells, 3 s), the core colum
 ### Netlist checks
 
 `make netlist-checks` synthesizes the two-column build as `make synth` does the chip and runs the
-checks below. All nine passed on commit `8843aea` in 19.7 minutes (1,179,150 cells, +202.7 ps of
-`clk_per` slack in the chip run). The core column's hit sum changed after that commit, and the checks
-were not run again.
+checks below. All nine passed on commit `a2dc358`, whose RTL is that of this README's commit, with
+the checks of commit `bcad9f0`, in 9.5 minutes (1,179,307 cells, +202.7 ps of `clk_per` slack in the
+chip run). The unit proofs passed on the same commit.
 
 | Check | Result | Target |
 |---|---|---|
-| Equivalence with the RTL: the region, and the rest with 768 regions and 2 RAM macros compared at their pins | equivalent | `make netlist-equiv` |
+| Equivalence with the RTL: the region, the column run's core column, and the chip run against the RTL with that core column, with regions and RAM macros compared at their pins | equivalent, 3 of 3 proofs | `make netlist-equiv` |
 | `top2_readout_windows` on the netlist with the PDK's cell models | passed, 24 events in 1,025 crossings | `make netlist-test` |
 | `top2_tree_offsets` on the netlist, tree format | passed, 22 events with 236 hits in 1,569 crossings | `make netlist-tree` |
 | `top2_sim_lumi_nibbles_occ3` on the netlist, luminosity counting on, 64-crossing orbits | passed, 3 nibbles with 192 bins and 2,677 counted hits equal to the model's | `make netlist-lumi` |
 | Start from unknown values | passed, `busy_o`, `lane_o`, `trim_o` and `inj_o` known from the first crossing after reset | `make netlist-xstart` |
-| One copy of each of 18 voted registers upset in mid-traffic (not `LUMI_CTRL`), then two copies of one | corrected and counted as the model predicts | `make netlist-upset` |
+| One copy of each of the 19 voted registers upset in mid-traffic (`LUMI_CTRL` in a counted nibble), then two copies of one | corrected and counted as the model predicts | `make netlist-upset` |
 | `top2_err_desync` on the netlist, the stamp of one region moved through its flops | passed, hits dropped at the resync counted as the model predicts | `make netlist-desync` |
 | `top2_err_desync_resync` on the netlist, the upset read after a whole sweep of the stamp check | passed, desync status and count as the model predicts | `make netlist-resync` |
-| Equivalence unit by unit | 13 of 13 on release 1.1, not run on the current RTL (now 15 proofs) | `make netlist-equiv-units` |
+| Equivalence unit by unit | 16 of 16 proofs | `make netlist-equiv-units` |
 
 ### Coverage and planted faults
 
