@@ -254,41 +254,49 @@ against its catching test. The figures come from the `bash .ci/run` below.
 
 | Quantity | Figure | Target |
 |---|---|---|
-| Lines of `rtl/` | 2,080 of 2,080 (100.0%) | `make coverage` |
+| Lines of `rtl/` | 2,081 of 2,081 (100.0%) | `make coverage` |
 | Branches of `rtl/` | 870 of 871 (99.9%), one range excluded | `make coverage` |
-| Cover points of the checkers | 96 of 96 hit, 194 instrumented runs | `make coverage` |
-| Planted faults | 54 rows: 49 killed, 4 proved equivalent by eqy, 1 left (its line was removed), none waived | `make mutants` |
+| Cover points of the checkers | 96 of 96 hit, 198 instrumented runs | `make coverage` |
+| Planted faults | 57 rows: 51 killed, 4 proved equivalent by eqy, 2 waived (m52, whose line was removed, and m55, which does not build) | `make mutants` |
 
 ### Continuous integration
 
 The figures below come from one `bash .ci/run` of this README's test list from a clean clone with
-an empty HOME, on the 8-core machine with nothing else running, on commit `7fc2444`, whose RTL and tests are those of this README's commit.
+an empty HOME, on the 8-core machine with nothing else running, on commit `13e0088`, whose RTL and
+tests are those of this README's commit.
 
 | Stage | Wall time | Target |
 |---|---|---|
-| Lint | 42 s | `make lint` |
-| Elaboration check | 7 s | `make elab` |
-| Proofs, 15 of 15 passed | 98 s | `make formal` |
-| Tests, 279 passed and 0 failed | 1,051 s | `make test` |
-| Coverage | 4 s | `make coverage` |
-| Planted faults, 54 rows | 156 s | `make mutants` |
-| Whole run | 1,358 s (22.6 minutes) | `bash .ci/run` |
+| Lint | 32 s | `make lint` |
+| Elaboration check | 8 s | `make elab` |
+| Proofs, 15 of 15 passed | 67 s | `make formal` |
+| Tests, 283 passed and 0 failed | 967 s | `make test` |
+| Coverage | 3 s | `make coverage` |
+| Planted faults, 57 rows | 172 s | `make mutants` |
+| Whole run | 1,249 s (20.8 minutes) | `bash .ci/run` |
 
-The CPU time of the run, by group, is listed below. Verilator's files of each
-build are compiled in a fixed 32 groups, whatever the number of slots, and each compiled file and
-each build step is held to a CPU-time limit (`dv/run_tests.sh`, `doc/design.rst` section 9).
+The same run held to two cores of the machine (`taskset`, so that `nproc` gives 2), on commit
+`133052c`, whose tests differ from this README's commit only in the `LUMI_CTRL` upset of
+`top2_err_scrub`, took 3,105 s (51.8 minutes): lint 42 s, elaboration check 10 s, proofs 111 s,
+tests 2,485 s, coverage 3 s and planted faults 454 s. The other six cores ran the netlist checks
+for most of that time.
+
+The CPU time of the run on eight cores, by group, is listed below. Verilator's files of each build
+are compiled in a fixed 32 groups, whatever the number of slots, and each compiled file and each
+build step is held to a CPU-time limit (`dv/run_tests.sh`, `doc/design.rst` section 9). The core
+column models are built with Verilator's gate, DFG and table optimizations off, so that the regions
+share one copy of their code.
 
 | Group | Runs | CPU time (s) |
 |---|---|---|
-| Full-matrix tests, target and stress runs in Verilator | 38 | 2,235 |
-| Two-column tests in Verilator with coverage | 75 | 1,084 |
-| Unit tests in Verilator with coverage | 119 | 622 |
-| Two-column tests in the simulator | 13 | 353 |
-| Unit tests in the simulator | 34 | 56 |
-| Verilator builds (longest: core column bench 592 s, full matrix 555 s, two columns 436 s) | 13 | 2,262 |
-| Lint, elaboration check and proofs | | 278 |
-| Planted faults (a second `make mutants` of the same tree, timed alone) | 54 | 808 |
-| Whole `bash .ci/run` | | 7,710 |
+| Full-matrix tests, target and stress runs in Verilator | 38 | 2,211 |
+| Two-column tests in Verilator with coverage | 77 | 977 |
+| Unit tests in Verilator with coverage | 121 | 461 |
+| Two-column tests in the simulator | 13 | 432 |
+| Unit tests in the simulator | 34 | 57 |
+| Verilator builds (longest: full matrix 461 s, core column bench 409 s, two columns 327 s) | 13 | 1,950 |
+| Lint, elaboration check, proofs, coverage and planted faults | | 1,121 |
+| Whole `bash .ci/run`, user and system time of all its processes | | 7,209 |
 
 Machines of this kind differ in speed. Release 1.1's reference runs, `ccol_random_1`,
 `target_busy` and `target_trailer`, took 272 s, 748 s and 1,456 s of CPU on a 2.0 GHz Xeon machine of
@@ -296,9 +304,10 @@ this kind, and 174 s, 406 s and 747 s here. They ran side by side from the model
 built at commit `67a3ebe`, whose RTL and tests are those of release 1.1, with nothing else on the
 machine but a `make mutants` during the first three minutes of the last two. That machine is
 therefore 1.57, 1.84 and 1.95 times slower, 1.78 times in the geometric mean. Scaled by 1.78, the
-whole `bash .ci/run` above takes about 13,700 s of CPU there (15,000 s by the largest ratio), against
-the budget of 9,600 s (see the known issues). The same `target_trailer` took 454 s of CPU here
-in the run above and 505 s on the otherwise idle machine, 68% of release 1.1's 747 s.
+whole `bash .ci/run` above takes about 12,800 s of CPU there (14,100 s by the largest ratio), against
+the budget of 9,600 s (see the known issues), and the two-core run about 92 minutes. The same
+`target_trailer` took 417 s of CPU in the run above, 56% of release 1.1's 747 s. It was not timed
+alone on the idle machine.
 
 ## Releases
 
@@ -312,40 +321,41 @@ own `bash .ci/run` passed. No release is marked in the repository by any other m
 | 0.3 | State the measured CI figures and the releases in the README | desync detection and resync, tag and bunch checks, scrubbing, clear under traffic and error flags, with the formal proofs closed and all 30 planted faults in CI |
 | 1.0 | Record release 1.0 and the sign-off figures in the README | four lanes, injection, monitoring and readback, coverage in CI, full-chip timing met, every block laid out and routed with its routed netlist proved equal to its RTL, and the netlist checks |
 | 1.1 | Record release 1.1 and its sign-off figures in the README | the binary-tree hit format beside the region format, with its format bit, tree unit, model, tests, targets, proof, cover points and planted faults |
+| 1.2 | Record release 1.2 and its sign-off figures in the README | region hit counts for luminosity: per-bunch histograms in nibbles of 2^k orbits from two RAM-macro banks, sent as luminosity blocks on lane 0, with their registers, model, unit and top-level tests, full-matrix target, proofs, cover points and planted faults, and the layout of the periphery with its two macros |
 
 Release 0.3 was cut with two checks outside CI unmet (the routed core column's proof and 11.0 ps of
-full-chip `clk_per` slack). Releases 1.0 and 1.1 passed every check of CI and of `make synth`,
-`make pnr`, `make pnr-equiv` and `make netlist-checks` on their RTL.
+full-chip `clk_per` slack). Releases 1.0, 1.1 and 1.2 passed every check of CI and of
+`make synth`, `make pnr`, `make pnr-equiv` and `make netlist-checks` on their RTL.
 
 ## Known issues
 
 Every feature not yet complete, test not yet passing and check not yet met is listed here.
 
-- Region hit counts for luminosity (release 1.2) are not complete. The specification (interface
-  section 10), the RTL, the reference models, the unit, two-column and full-matrix tests, the proofs,
-  the cover points and the planted faults are in, and `make test` passes them. `target_lumi` (full
-  3,564-bunch orbit, k = 4, design occupancy, 1 MHz Poisson triggers, one lane) compared its nibble
-  with the model in all 3,564 bins, not extended, with no trailer later than 37 crossings after its
-  trigger. Release 1.2 still lacks the items below, so it is not cut.
-- `make netlist-checks` was not run on the core column's final hit sum, which takes no reset, so the
-  start from unknown values and the luminosity netlist test are still to be repeated on it.
-  `make netlist-upset` does not upset `LUMI_CTRL`, and `make netlist-equiv-units` was not run.
 - The platform's RAM macro has one Liberty file, characterized at 0.7 V and 25 C, which the layout uses
   at WC and BC alike, and no GDS, so the macros are empty in the periphery's GDS.
-- `bash .ci/run` has not been timed on two cores with the luminosity tests.
-- `bash .ci/run` misses its CPU budget after two attempts (the fixed grouping of each build's files
-  with CPU-time limits per file and per step, and the full-matrix testbench's cut of block
-  evaluations). It takes 7,710 s of CPU here, about 13,700 s on the slow machine of this kind, against
-  9,600 s. The largest remaining costs are the Verilator builds (2,262 s: core column bench 592 s,
-  full matrix 555 s, two columns 436 s, because a flat build compiles the regions once per
-  instance), the 38 full-matrix runs (2,235 s, `target_lumi` 462 s and `target_trailer` 454 s the
-  longest) and the 75 two-column runs (1,084 s). On two cores of the slow machine the run would take
-  about 115 minutes, inside CI's 120-minute limit but over the 90-minute aim. The core column bench's
-  compile, 508 s of CPU here, would take about 900 s there, the whole of half its 1,800 s limit.
-  `target_trailer` takes 68% of release 1.1's CPU time on this machine (505 s against 747 s, both on
-  the otherwise idle machine), against the aim of 60%. Its first 10,000 crossings took 51% of their
-  former time on the testbench of release 1.1's RTL, and what took back part of that gain in the
-  whole run (the luminosity path, the testbench's count of every hit) was not analysed.
+- `bash .ci/run` misses its CPU budget after two attempts. It takes 7,209 s of CPU here, about 12,800 s
+  on the slow machine of this kind, against 9,600 s. The largest costs are the 38 full-matrix runs
+  (2,211 s, `target_lumi` 469 s and `target_trailer` 417 s the longest), the Verilator builds
+  (1,950 s) and the 77 two-column runs (977 s). On two cores the run took 51.8 minutes here, about 92
+  minutes scaled to the slow machine, inside CI's 120-minute limit but over the 90-minute aim there.
+  The full-matrix model's compile, 461 s of CPU here, would take about 820 s there, within half of its
+  1,800 s limit.
+- The periphery layout meets WC setup by 21.7 ps, on a loss sum port whose path carries 13 hold
+  buffers (385 ps) ahead of the low add, and BC hold by 19.7 ps, just under the router's 20 ps repair
+  margin. A faster low add was not tried.
+- Two planted faults are waived, because neither can be run: m52, whose line (the reset of the
+  column hit sum) was removed after it was drawn, and m55, which moves an index past its vector and
+  does not build. Neither is killed or proved equivalent.
+- The top-level model does not follow a two-copy upset of `LUMI_CTRL` into its luminosity part, so
+  `make netlist-upset` and `top2_err_scrub` upset one copy of it only.
+- The top-level model accepts a desync count of 0 or 1 for an upset stamp that a BCR reloads while
+  the stamp checks are on, before one sweep and 8 crossings (a margin of the model's own, because the
+  interface gives none). It does not apply the stamp reload after a matrix reset to upset regions, and
+  it counts one desync for each upset, also for a second upset of a region already out of step.
+  `top2_err_desync_reload` checks the reload with the checks off, where the count is exactly 0.
+- `top2_lumi_losses` holds the background hits off for about 37% of its run, around each burst that
+  overflows regions, where the model could not decide, and reloads the stamps once, at crossing 4,901
+  whatever the seed. It and `top2_lumi_reset_periphery` have no simulator copy.
 - The full chip is not laid out. The wire to the farthest core columns (6.4 mm at an assumed 50 um
   pixel pitch) is covered by two- and three-period windows and multicycle exceptions, which rest on an
   engineering estimate of the buffered wire delay (`doc/design.rst` section 7.3). The loss and stall
