@@ -42,6 +42,7 @@ Port           Dir   Width       Domain     Function
 ``rst_per_n``  in    1           async      Periphery reset, active low
 ``rst_bx_n``   in    1           async      Matrix reset, active low
 ``cmd_i``      in    4           clk_bx     Command bits of one crossing from the clock-recovery circuit
+``chip_id_i``  in    4           static     Chip ID strap pins (section 4.5)
 ``disc_i``     in    P           async      Discriminator outputs, one per pixel
 ``inj_o``      out   P           clk_per    Injection strobes, one per pixel
 ``trim_o``     out   5 P         clk_bx     Threshold trim values, five bits per pixel
@@ -52,7 +53,8 @@ Port           Dir   Width       Domain     Function
 ``cmd_i`` is driven on the rising ``clk_bx`` edge that starts a crossing and is sampled by the chip
 at the next rising edge. ``lane_o`` and ``busy_o`` change only at the rising ``clk_bx`` edge that
 starts a crossing and hold their value for that crossing. ``trim_o`` changes only at a rising
-``clk_bx`` edge. ``inj_o`` changes at rising ``clk_per`` edges.
+``clk_bx`` edge. ``inj_o`` changes at rising ``clk_per`` edges. ``chip_id_i`` is tied at the module
+and is sampled only in the last ``clk_per`` cycle of a periphery reset (section 4.5).
 
 2.3 Pixel addressing
 --------------------
@@ -102,7 +104,9 @@ Reset            Effect
                  are lost without a trailer. ``lane_o`` is all zero and ``busy_o`` is low. The end-of-column
                  FIFOs are emptied. The regions drop every stored entry and store no hit until the stamp
                  reload. Pixel configuration is kept. Luminosity counting is disabled, both histogram
-                 banks are cleared and no luminosity block is sent (section 10.5).
+                 banks are cleared and no luminosity block is sent (section 10.5). The chip ID is
+                 taken from ``chip_id_i`` again, and the next command trigger is not tag-checked
+                 (section 4.6).
 ``rst_bx_n``     Regions, pixel configuration, column bases and end-of-column FIFOs return to their
                  defaults. The discriminator inputs are ignored. Events already in the trigger table are
                  still emitted, in order, with the matrix-reset flag in their trailer and without the hits
@@ -163,20 +167,22 @@ every aborted register write, and every loss of lock.
 ------------
 
 The commands and their payloads are given below. A command takes effect in crossing ``F+5`` of its
-frame (for a register write, of its last data frame).
+frame. A register write takes effect in crossing ``F+5`` of its last data frame, and a register read
+in crossing ``F+5`` of its address frame. Commands with a chip ID are executed only by the chips
+that it addresses (section 4.5).
 
 ====== ============== ====================================================== =========================
 Code   Command        Payload bits 11:2                                      Frames
 ====== ============== ====================================================== =========================
 0x1    Trigger        pattern (11:8), tag (7:2)                              1
-0x2    Read request   0000 (11:8), tag (7:2)                                 1
-0x3    Clear          0                                                      1
+0x2    Read request   chip ID (11:8), tag (7:2)                              1
+0x3    Clear          chip ID (11:8)                                         1
 0x4    BCR            0                                                      1
 0x5    ECR            0                                                      1
-0x6    Register write address (11:4), 00 (3:2)                               3 (then two data frames)
-0x7    Register read  address (11:4), 00 (3:2)                               1
+0x6    Register write chip ID (11:8)                                         4 (then three data frames)
+0x7    Register read  chip ID (11:8)                                         2 (then one data frame)
 0x9    Injection      0                                                      1
-0xA    Data           data byte (11:4), index (3:2)                          only inside a write
+0xA    Data           data byte (11:4), index (3:2)                          only inside a register access
 0xF    Sync           fixed frame 0xF69A                                     1
 ====== ============== ====================================================== =========================
 
@@ -198,23 +204,81 @@ BCR
 ECR
    Triggers released from crossing ``F+5`` on count events from 0.
 Register write
-   The first frame carries the address. The next two frame slots must hold data frames, the first
-   with index 0 and the high data byte, the second with index 1 and the low byte. The write takes
-   effect in crossing ``F+5`` of the second data frame.
+   The first frame carries the chip ID. The next three frame slots must hold data frames: index 2
+   with the register address, index 0 with the high data byte and index 1 with the low byte, in
+   that order. The write takes effect in crossing ``F+5`` of the third data frame.
 Register read
-   The register value in crossing ``F+5`` is sent in a register block (section 7.4).
+   The first frame carries the chip ID, and the next frame slot must hold a data frame with index 2
+   and the register address. The register value in crossing ``F+5`` of the address frame is sent in
+   a register block (section 7.4).
 Injection
    Starts the injection sequence (section 8.2).
 Sync
    No operation.
 
-4.4 Bad frames inside a register write
---------------------------------------
+4.4 Bad frames inside a register access
+---------------------------------------
 
-A register write is aborted, and counted once as a dropped frame, when either data slot holds
-anything but the expected data frame. If that frame is bad it is counted as well. If it is a valid
-command other than data, it is executed as usual. A data frame outside a register write, or with the
-wrong index, is a bad frame.
+A register write or read is aborted, and counted once as a dropped frame, when one of its data slots
+holds anything but the expected data frame. If that frame is bad it is counted as well. If it is a
+valid command other than data, it is executed as usual, and a register write or read in that slot
+starts a new access. A data frame outside a register access, or with the wrong index, is a bad
+frame. A loss of lock or a periphery reset ends an access in progress without a further count. These
+rules do not depend on the chip ID that the access carries.
+
+4.5 Chip addressing
+-------------------
+
+Several chips can share one command line. Each chip takes its chip ID from ``chip_id_i`` through a
+synchronizer in the last ``clk_per`` cycle of a periphery reset and holds it in a voted register
+(section 9.1) until the next periphery reset, so a change of the pins at any other time has no
+effect. ``CHIP_ID`` reads it (section 9.2).
+
+Read request, clear, register write and register read carry a chip ID in bits 11:8 of their first
+frame. A chip executes such a command when the ID is its own or 15. IDs 0 to 14 address one chip and
+15 addresses every chip of the line, so a chip strapped to 15 executes only commands addressed to
+15. Trigger, BCR, ECR, injection and sync carry no chip ID and are executed by every chip, so the
+tag, event and bunch counters of the chips of a line follow the same commands.
+
+Every chip parses every frame in the same way, whatever chip ID it carries. Alignment, lock, parity,
+bad frames, aborts (section 4.4) and the dropped-frame count are therefore the same on every chip of
+a line. Only the execution of a complete register access, read request or clear depends on the ID.
+The data frames of an access addressed to another chip are consumed without effect, and a command
+addressed to another chip is not counted.
+
+``LATENCY``, ``INJ_CTRL``, ``INJ_DELAY`` and ``INJ_WIDTH`` are line registers. They decide whether and
+in which crossing an automatic injection trigger is released (section 8.2), which must be the same on
+every chip of a line, because each such trigger takes a tag. A write to a line register is executed
+only when it is addressed to 15. A write to a line register addressed to one chip, its own included,
+is ignored by every chip and is not counted. A chip is left out of an injection by its pixel
+injection enables alone, and then sends the automatic trigger's event without injected hits.
+
+4.6 Rejoining the line after a periphery reset
+----------------------------------------------
+
+After a periphery reset of one chip, its tag and event counters start at 0 while the other chips of
+the line go on. The first command trigger released after a periphery reset therefore takes the tag
+of its frame without a tag check. It sets no tag-error flag, is not counted as a tag error, and takes
+the current event count without the move of section 5.3. Every later trigger is checked as usual,
+and the further triggers of the same frame follow with the next tags. An automatic injection trigger
+released before it takes the next tag as usual (section 5.11) and does not end this state.
+``STATUS`` bit 5 (tags checked) is 0 from the periphery reset and is set from the crossing after the
+release of that first command trigger (crossing ``t + 6`` for a trigger for crossing ``t``).
+
+A controller brings a reset chip back in step with the other chips of its line by the following
+sequence, sent once the chip is locked again (section 3.2):
+
+#. The line registers that do not hold their reset values, written addressed to 15. Every chip of the
+   line executes these writes, and a ``LATENCY`` write frees the untagged entries of every chip and
+   sets the gap flag as section 8.3 gives.
+#. The other registers of the reset chip, written addressed to its ID.
+#. An ECR and a BCR.
+
+The next trigger then sets the chip's tag counter to that of the line. From the ECR on, the event
+counts of every chip agree with the controller's, and from the BCR on, the bunch counts do (the first
+BCR after a periphery reset is not checked, section 5.3). Events triggered before the ECR carry the
+reset chip's own event counts. Software reads ``STATUS`` bit 5 to see that tags are checked again and
+bit 4 to see that BCRs are.
 
 5 Triggers and events
 =====================
@@ -283,7 +347,7 @@ trigger's tag from the frame is checked against it. On a mismatch the trigger ad
 its event count becomes the current count plus ``d``, where ``d`` is the difference of the frame's tag
 and the expected tag modulo 64, read as a signed number from -32 to 31, and its header carries the
 tag-error flag. The counters continue from the adopted values, so later triggers agree with the
-controller.
+controller. The first command trigger after a periphery reset is not checked (section 4.6).
 
 5.4 Slot states
 ---------------
@@ -609,7 +673,7 @@ Block         Type    Payload
 ============= ======= =================================================================
 Data          --      64 bits of the event stream
 Idle          0x1E    Zero in bits 55:0
-Register      0x33    Address in 55:48, data in 47:32, zero in 31:0
+Register      0x33    Address in 55:48, data in 47:32, chip ID in 31:28, zero in 27:0
 Monitoring    0x4B    Status in 55:40, bunch count in 39:28, counter address in 27:20,
                       counter value in 19:4, zero in 3:0
 Lumi header   0x55    Nibble number in 55:40, orbits integrated in 39:20, number of bins
@@ -663,7 +727,8 @@ a periphery reset. A luminosity block waits in the luminosity unit until it is c
 handed over in the cycle in which it is chosen (section 10.4).
 
 Register blocks wait in a queue of four, and a register read that finds the queue full is not
-answered. A controller that leaves at least 17 crossings between register reads never fills it, and
+answered. A controller that leaves at least 17 crossings between the register reads that a chip
+executes never fills its queue, and
 the register block of each of its reads leaves lane 0 within 40 crossings of the crossing in which the
 read takes effect, with luminosity counting on or off and at every nibble length. Monitoring blocks
 are sent every ``MON_INTERVAL`` crossings and step through the counters 0x20 to 0x2B and then
@@ -698,7 +763,8 @@ taken when the command takes effect, and an injection command during a running s
 A sequence runs from crossing ``D`` until its pulse has ended and, with ``INJ_CTRL[0]`` set, its
 automatic trigger has been released in crossing ``P + L + 5``.
 ``INJ_WIDTH = 0`` gives no pulse but still releases the automatic trigger, and a fine phase above 9 acts
-as 9.
+as 9. The registers that decide the automatic trigger are line registers (section 4.5), so every chip
+of a command line releases the same automatic triggers in the same crossings.
 
 8.3 Stamps and desync
 ---------------------
@@ -738,7 +804,8 @@ progress.
 
 Registers have 8-bit addresses and 16 bits of data. Writes take effect in the crossing given in
 section 4.3. Writes to read-only or unused addresses are ignored, and reads of unused addresses return
-zero. Every bit of the configuration registers 0x01 to 0x12 and 0x14 is stored three times. The
+zero. Every bit of the configuration registers 0x01 to 0x12 and 0x14 and of the chip ID is stored
+three times. The
 majority of the three drives the logic and is written back into all three copies every ``clk_per``
 cycle, and every cycle in which a register needed a correction is counted. An upset of one copy is
 therefore corrected in the next cycle and changes nothing else. When two copies of a bit are upset in
@@ -791,7 +858,8 @@ Address Name             Access Reset    Fields
 0x2A    CNT_MARKERR      RO     0        End markers with a wrong tag
 0x2B    CNT_TRUNC        RO     0        Truncated events
 0x2C    CNT_LUMI_EXT     RO     0        Extended luminosity nibbles
-0x30    STATUS           RO     --       0 locked, 1 busy, 2 desync, 3 stamps valid, 4 BCRs checked
+0x30    STATUS           RO     --       0 locked, 1 busy, 2 desync, 3 stamps valid, 4 BCRs checked,
+                                         5 tags checked (section 4.6)
 0x31    EVCNT_LO         RO     0        Next event count, bits 15:0
 0x32    EVCNT_HI         RO     0        Next event count, bits 31:16
 0x33    BCNT             RO     --       Bunch count of the crossing of the read
@@ -800,11 +868,15 @@ Address Name             Access Reset    Fields
                                          in progress (section 10.5)
 0x36    LUMI_NIBBLE      RO     0        Number of the nibble being counted, 0 while none is
                                          counted
+0x37    CHIP_ID          RO     --       3:0 chip ID taken from ``chip_id_i`` at the last periphery
+                                         reset (section 4.5)
 0x3F    CNT_CLEAR        WO     --       Writing bit 0 set clears every counter
 0x40+c  CNT_LOSS[c]      RO     0        Region losses in core column ``c``
 ======= ================ ====== ======== ===========================================================
 
-``CNT_CLEAR`` reads as zero, and so does ``CNT_LOSS[c]`` for ``c`` of ``N_COL`` or more.
+``LATENCY``, ``INJ_CTRL``, ``INJ_DELAY`` and ``INJ_WIDTH`` are line registers, written only by writes
+addressed to 15 (section 4.5). ``CNT_CLEAR`` reads as zero, and so does ``CNT_LOSS[c]`` for ``c`` of
+``N_COL`` or more.
 Pixel configuration resets to mask 0, injection enable 0 and trim 16 on a matrix reset. A region
 stamp read returns the stamp in bits 8:0, and a pixel read returns the configuration in bits 6:0.
 
@@ -1069,4 +1141,29 @@ Write to ``k`` in mid-nibble                             Applies to the nibble b
                                                          starts of crossing ``W - 8`` on (section 10.2)
 Service slot wanted by register, monitoring and          The register block is held first. Monitoring and
 luminosity blocks at once                                luminosity blocks then take turns (section 7.4)
+Command addressed to another chip                        No effect and no count. Its frames are parsed as on
+                                                         every chip (section 4.5)
+Trigger, BCR or bad frame in a data slot of an access    As for an access to this chip (section 4.4). The
+addressed to another chip                                access is aborted and counted once, a bad frame is
+                                                         counted as well, and a trigger or BCR is executed,
+                                                         so every chip of the line counts the same
+Lock lost inside an access addressed to another chip     The access ends and the loss of lock is counted, as
+                                                         on every chip of the line
+Line-register write addressed to one chip                Ignored by every chip, the addressed one included,
+                                                         and not counted
+Broadcast register read while the chips' register        Each chip answers from its own queue. A chip whose
+queues differ                                            queue is full does not answer (section 7.4). Each
+                                                         register block carries the ID of its chip
+Addressed clear on one chip while another chip reads     The addressed chip frees its Pending, Tagged and
+the same tag                                             Requested slots (section 5.8). The other chip's
+                                                         event completes. Tag counters stay in step, because
+                                                         triggers are broadcast
+Read request addressed to another chip in the crossing   The request has no effect here, so the timeout fires
+of this chip's timeout of that tag                       and the slot enters Dropping (section 5.7)
+``chip_id_i`` changed while the chip runs                No effect until the next periphery reset
+Upset of one copy of the chip ID                         Corrected in the next cycle and counted in
+                                                         ``CNT_CORRECT``. The vote decides every address
+                                                         compare, so no command changes its effect
+First command trigger after a periphery reset            Takes the frame's tag without a check and keeps the
+                                                         event count (section 4.6)
 ======================================================== ========================================================
