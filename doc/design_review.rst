@@ -198,3 +198,34 @@ work. The findings are numbered on from the tree format review and listed below.
      - medium
      - Every event that marks a nibble travels with the counts, delayed by D = 8, and nibbles end on the delayed stream's orbit starts. A BCR that moves the count marks the last crossing of the orbit it cut (interface 10.3).
      - ``lumi_bcr_boundary`` (a BCR at each of the 8 crossings before a nibble boundary, cover points ``c_lumi_bcr_short_1`` to ``_8``), ``lumi_sum_marks_2`` and ``lumi_sum_sim_marks`` (marks against the bunch counter's model), and ``top2_lumi_bcr``.
+
+1.5 Chip-ID addressing review
+-----------------------------
+
+The plan of the chip-ID addressing was reviewed in the same way before its design work, with the
+released interface as well. The findings are numbered on from the luminosity review and listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 3 30 7 30 30
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - 20
+     - Two chips, ``INJ_CTRL[0]`` set on one and clear on the other by addressed writes, or two coarse delays, then a broadcast injection. Only one chip releases the automatic trigger, or the two release it in different crossings, so the next trigger frame's tag is right for one chip only. The other flags a false tag error and adopts, and a later trigger can be lost and an event count repeated.
+     - high
+     - ``LATENCY``, ``INJ_CTRL``, ``INJ_DELAY`` and ``INJ_WIDTH`` are line registers, written only by writes addressed to 15. A chip is left out of an injection by its pixel injection enables alone (interface 4.5).
+     - ``two_inject`` (automatic triggers with only one chip's pixels enabled, no tag error on either chip, and line-register writes addressed to one chip ignored by both), ``cmd_line_registers`` (each line register written to the own ID, another ID and 15) and ``top2_chip_line_registers``.
+   * - 21
+     - One chip's periphery is reset while the other runs at tag 37. The reset chip restarts at tag 0, the next broadcast trigger carries 37, and the reset chip flags a tag error and moves its event count by -27, so its events disagree with the line until the next ECR.
+     - medium
+     - The first command trigger after a periphery reset takes the frame's tag without a check and without moving the event count. ``STATUS`` bit 5 shows that tags are checked again. The interface gives the rejoin sequence of broadcast line-register writes, addressed writes, ECR and BCR (interface 4.6).
+     - ``two_rejoin`` (one chip reset in mid-traffic, an access in the first crossing the decoder takes after it, the headers of both chips equal to the controller's counts after the sequence), ``top2_chip_rejoin``, ``cmd_first_trigger`` and ``cmd_reset_access``.
+   * - 22
+     - An upset of the chip-ID register in the cycle in which a write addressed to another chip is compared makes this chip execute it, and its voted ``LATENCY`` keeps the wrong value.
+     - low
+     - The ID is taken at the end of a periphery reset into a majority-voted register with write-back, and its corrections are counted (interface 4.5, 9.1).
+     - ``two_chip_id_upset`` (one copy upset while a write to the other chip is compared, and under traffic), ``top2_chip_id_upset``, and ``make netlist-upset``, which upsets one copy of the chip ID on the synthesized netlist.
