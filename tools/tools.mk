@@ -268,7 +268,8 @@ netlist-equiv netlist-equiv-units: $(NET_NETLIST)
 	[[ $$result == PASS ]]
 
 # Simulator runs of the netlist with the kit's cell models, from unknown values.
-# The test mirrors top2_readout_windows of dv/tests.list. The X-start run is the
+# The test mirrors top2_readout_windows of dv/tests.list, on a chip strapped to
+# ID 9. The X-start run is the
 # smoke test with every output checked from the end of reset. The upset run is
 # top2_err_scrub and the desync runs top2_err_desync and top2_err_desync_resync,
 # with tasks that name the netlist's copy flops and the stamp flops of the upset
@@ -290,7 +291,7 @@ netlist-test: $(NET_NETLIST)
 	@mkdir -p $(NET_DIR)/results
 	@bash tools/netlist_sim.sh netlist-test $(NET_DIR)/sim/test.log $(NET_TEST_LIMIT) \
 	  $(NET_DIR)/results/netlist-test.txt -- \
-	  $(NET_SIM) --seed 11 +TEST=windows +SEED=11 +seed=11
+	  $(NET_SIM) --seed 11 +TEST=windows +SEED=11 +seed=11 +CHIP_ID=9
 
 # the tree format's directed test, top2_tree_offsets of dv/tests.list
 netlist-tree: $(NET_NETLIST)
