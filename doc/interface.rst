@@ -736,7 +736,8 @@ are sent every ``MON_INTERVAL`` crossings and step through the counters 0x20 to 
 is not in this rotation. A monitoring block that cannot leave when it falls due waits. At most one
 monitoring block waits besides the held block, so blocks that fall due meanwhile are merged into that
 one. A monitoring block's status, bunch count and counter value are taken in one crossing, at most 40
-crossings before the block leaves, so the bunch count dates the counter value.
+crossings before the block leaves, so the bunch count dates the counter value. A sample taken in the crossing in
+which a BCR or an ``ORBIT`` write takes effect may carry the bunch count from before or after it.
 
 8 Matrix services
 =================
