@@ -195,6 +195,7 @@ module lroc_trig_ftop #(
       .bx_phase        (phase_reg),
       .s_trig_valid    (trig_in & cmd_slot),
       .s_trig_tag      (trig_tag_in),
+      .s_trig_first    (1'b0),
       .s_req_valid     (req_in & cmd_slot),
       .s_req_tag       (req_tag_in),
       .clear           (clear_in & cmd_slot),

@@ -13,6 +13,8 @@ module lroc_cfg #(
     input  wire                            s_reg_rd_valid,
     input  wire [       `LROC_RADDR_W-1:0] s_reg_addr,
     input  wire [     `LROC_RDATA16_W-1:0] s_reg_wdata,
+    input  wire [     `LROC_CHIP_ID_W-1:0] chip_id_pins,
+    output wire [     `LROC_CHIP_ID_W-1:0] chip_id,
     output wire [       `LROC_STAMP_W-1:0] cfg_latency,
     output wire [       `LROC_STAMP_W-1:0] cfg_latency_eff,
     output wire [      `LROC_WINDOW_W-1:0] cfg_window,
@@ -104,7 +106,8 @@ module lroc_cfg #(
   wire [      `LROC_PIXCFG_W-1:0] pix_data_q;
   wire [                OP_W-1:0] pix_cmd_q;
   wire [        `LROC_LUMI_K_W:0] lumi_ctrl_q;
-  wire [                    18:0] corrected;
+  wire [     `LROC_CHIP_ID_W-1:0] chip_id_q;
+  wire [                    19:0] corrected;
 
   lroc_tmr #(
       .WIDTH      (`LROC_STAMP_W),
@@ -336,6 +339,21 @@ module lroc_cfg #(
       .corrected(corrected[18])
   );
 
+  // The chip ID has no reset value. It is written from the synchronized
+  // strap pins in every cycle of a periphery reset and keeps the value of the
+  // last one, so a pin change after the reset has no effect.
+  lroc_tmr #(
+      .WIDTH      (`LROC_CHIP_ID_W),
+      .RESET_VALUE(4'd0)
+  ) u_chip_id (
+      .clk      (clk_per),
+      .rst      (1'b0),
+      .wr_en    (rst_per),
+      .wr_data  (chip_id_pins),
+      .q        (chip_id_q),
+      .corrected(corrected[19])
+  );
+
   // ---------------------------------------------------------------------------
   // Settings
   // ---------------------------------------------------------------------------
@@ -363,6 +381,7 @@ module lroc_cfg #(
   assign cfg_mon_interval = mon_interval_q;
   assign cfg_dsy_interval = dsy_interval_q;
   assign cfg_lumi_enable = lumi_ctrl_q[0];
+  assign chip_id = chip_id_q;
   assign cfg_lumi_k       = (lumi_ctrl_q[`LROC_LUMI_K_W:1] < `LROC_LUMI_K_MIN) ? `LROC_LUMI_K_MIN :
                             lumi_ctrl_q[`LROC_LUMI_K_W:1];
 
@@ -393,8 +412,10 @@ module lroc_cfg #(
   // Monitoring registers
   // ---------------------------------------------------------------------------
   wire mon_access;
+  wire chip_id_access;
 
   assign mon_access     = (s_reg_addr > `LROC_REG_CFG_LAST);
+  assign chip_id_access = (s_reg_addr == `LROC_REG_CHIP_ID);
   assign m_mon_wr_valid = s_reg_wr_valid & mon_access;
   assign m_mon_rd_valid = s_reg_rd_valid & mon_access;
   assign m_mon_addr     = s_reg_addr;
@@ -432,6 +453,7 @@ module lroc_cfg #(
       local_rdata = {
         {(DATA_W - `LROC_LUMI_CTRL_W) {1'b0}}, lumi_ctrl_q[`LROC_LUMI_K_W:1], 3'd0, lumi_ctrl_q[0]
       };
+      `LROC_REG_CHIP_ID: local_rdata = {{(DATA_W - `LROC_CHIP_ID_W) {1'b0}}, chip_id_q};
       default: local_rdata = {DATA_W{1'b0}};
     endcase
   end
@@ -459,7 +481,7 @@ module lroc_cfg #(
       rd_pend_reg  <= s_reg_rd_valid;
       rb_valid_reg <= rd_pend_reg;
       if (s_reg_rd_valid) begin
-        rd_mon_reg   <= mon_access;
+        rd_mon_reg   <= mon_access & ~chip_id_access;
         rd_addr_reg  <= s_reg_addr;
         rd_local_reg <= local_rdata;
       end

@@ -8,10 +8,13 @@ module lroc_cmd (
     input  wire                       rst_per,
     input  wire [  `LROC_PHASE_W-1:0] bx_phase,
     input  wire [    `LROC_CMD_W-1:0] cmd_i,
+    input  wire [`LROC_CHIP_ID_W-1:0] chip_id,
     output wire                       locked,
     output wire                       bad_frame,
     output wire                       m_trig_valid,
     output wire [    `LROC_TAG_W-1:0] m_trig_tag,
+    output wire                       m_trig_first,
+    output wire                       tags_checked,
     output wire                       m_req_valid,
     output wire [    `LROC_TAG_W-1:0] m_req_tag,
     output wire                       clear,
@@ -38,6 +41,7 @@ module lroc_cmd (
   localparam EVENT_W = 2;
   localparam PATTERN_W = 4;
   localparam BYTE_W = 8;
+  localparam ID_W = `LROC_CHIP_ID_W;
 
   // clk_per phases of the decode pipeline
   localparam [`LROC_PHASE_W-1:0] PHASE_SAMPLE = `LROC_PHASE_LAST;
@@ -46,10 +50,13 @@ module lroc_cmd (
   localparam [`LROC_PHASE_W-1:0] PHASE_BAD_2 = `LROC_PHASE_CMD + 4'd1;
   localparam [`LROC_PHASE_W-1:0] PHASE_BAD_3 = `LROC_PHASE_CMD + 4'd3;
 
-  // register write states
-  localparam [1:0] WR_IDLE = 2'd0;
-  localparam [1:0] WR_DATA_HI = 2'd1;
-  localparam [1:0] WR_DATA_LO = 2'd2;
+  // register access states, named after the data frame expected next
+  localparam ACC_W = 3;
+  localparam [ACC_W-1:0] WR_IDLE = 3'd0;
+  localparam [ACC_W-1:0] WR_ADDR = 3'd1;
+  localparam [ACC_W-1:0] WR_DATA_HI = 3'd2;
+  localparam [ACC_W-1:0] WR_DATA_LO = 3'd3;
+  localparam [ACC_W-1:0] RD_ADDR = 3'd4;
 
   localparam integer LOCK_SYNCS = `LROC_LOCK_SYNCS;
   localparam integer UNLOCK_BAD = `LROC_UNLOCK_BAD;
@@ -75,12 +82,15 @@ module lroc_cmd (
   // ---------------------------------------------------------------------------
   // Candidate checks
   // ---------------------------------------------------------------------------
-  reg  [   SEL_W-1:0] lock_sel_reg;
-  reg  [ FRAME_W-1:0] frame_reg;
-  reg  [CANDIDATES-1:0] sync_reg;
-  wire [CANDIDATES-1:0] sync_hit;
+  reg  [             SEL_W-1:0] lock_sel_reg;
+  reg  [           FRAME_W-1:0] frame_reg;
+  reg  [        CANDIDATES-1:0] sync_reg;
+  reg                           id_hit_reg;
+  reg                           id_all_reg;
+  wire [        CANDIDATES-1:0] sync_hit;
   wire [CANDIDATES*FRAME_W-1:0] candidate_frames;
-  wire [ FRAME_W-1:0] frame_sel;
+  wire [           FRAME_W-1:0] frame_sel;
+  wire [              ID_W-1:0] frame_id;
 
   genvar cand;
   generate
@@ -91,14 +101,21 @@ module lroc_cmd (
   endgenerate
 
   assign frame_sel = candidate_frames[lock_sel_reg*FRAME_W+:FRAME_W];
+  assign frame_id  = frame_sel[`LROC_FR_CHIP_ID];
 
+  // The chip ID field is compared here, a cycle ahead of the decode, so that
+  // the compare stays out of the decode cone. Frames without an ID ignore it.
   always @(posedge clk_per) begin
     if (rst_per) begin
-      frame_reg <= {FRAME_W{1'b0}};
-      sync_reg  <= {CANDIDATES{1'b0}};
+      frame_reg  <= {FRAME_W{1'b0}};
+      sync_reg   <= {CANDIDATES{1'b0}};
+      id_hit_reg <= 1'b0;
+      id_all_reg <= 1'b0;
     end else if (bx_phase == PHASE_CHECK) begin
-      frame_reg <= frame_sel;
-      sync_reg  <= sync_hit;
+      frame_reg  <= frame_sel;
+      sync_reg   <= sync_hit;
+      id_hit_reg <= (frame_id == chip_id) | (frame_id == `LROC_CHIP_ID_ALL);
+      id_all_reg <= (frame_id == `LROC_CHIP_ID_ALL);
     end
   end
 
@@ -141,19 +158,29 @@ module lroc_cmd (
   // Frame classification
   // ---------------------------------------------------------------------------
   reg  [SLOT_W-1:0] slot_reg;
-  reg  [       1:0] wr_state_reg;
+  reg  [ ACC_W-1:0] wr_state_reg;
   wire              frame_due;
   wire [       3:0] code;
+  wire [       1:0] index;
   wire              parity_ok;
-  wire              data_expected;
+  reg               data_expected;
   reg               command_ok;
 
   assign frame_due = locked_reg & (slot_reg == {SLOT_W{1'b0}});
   assign code = frame_reg[`LROC_FR_CODE];
   assign parity_ok = (^{frame_reg[15:8], frame_reg[1]}) & (^{frame_reg[7:2], frame_reg[0]});
 
-  assign data_expected = ((wr_state_reg == WR_DATA_HI) & (frame_reg[`LROC_FR_INDEX] == 2'd0)) |
-                         ((wr_state_reg == WR_DATA_LO) & (frame_reg[`LROC_FR_INDEX] == 2'd1));
+  assign index = frame_reg[`LROC_FR_INDEX];
+
+  always @* begin
+    case (wr_state_reg)
+      WR_ADDR:    data_expected = (index == `LROC_INDEX_ADDR);
+      WR_DATA_HI: data_expected = (index == `LROC_INDEX_HIGH);
+      WR_DATA_LO: data_expected = (index == `LROC_INDEX_LOW);
+      RD_ADDR:    data_expected = (index == `LROC_INDEX_ADDR);
+      default:    data_expected = 1'b0;
+    endcase
+  end
 
   // every good frame other than data
   always @* begin
@@ -184,22 +211,30 @@ module lroc_cmd (
   assign abort     = frame_due & in_write & ~data_ok;
 
   // ---------------------------------------------------------------------------
-  // Lock, bad-frame run and register write state
+  // Lock, bad-frame run and register access state
   // ---------------------------------------------------------------------------
   reg  [ SEL_W-1:0] lock_sel_next;
   reg               locked_next;
   reg  [SLOT_W-1:0] slot_next;
   reg  [ BAD_W-1:0] bad_run_reg;
   reg  [ BAD_W-1:0] bad_run_next;
-  reg  [       1:0] wr_state_next;
+  reg  [ ACC_W-1:0] wr_state_next;
   reg  [BYTE_W-1:0] wr_addr_reg;
   reg  [BYTE_W-1:0] wr_addr_next;
   reg  [BYTE_W-1:0] wr_high_reg;
   reg  [BYTE_W-1:0] wr_high_next;
+  reg               acc_hit_reg;
+  reg               acc_hit_next;
+  reg               acc_all_reg;
+  reg               acc_all_next;
   reg               unlock;
+  wire              access_start;
   wire              wr_done;
+  wire              rd_done;
 
-  assign wr_done = data_ok & (wr_state_reg == WR_DATA_LO);
+  assign access_start = execute & ((code == `LROC_CODE_REG_WRITE) | (code == `LROC_CODE_REG_READ));
+  assign wr_done      = data_ok & (wr_state_reg == WR_DATA_LO);
+  assign rd_done      = data_ok & (wr_state_reg == RD_ADDR);
 
   always @* begin
     locked_next   = locked_reg;
@@ -209,6 +244,8 @@ module lroc_cmd (
     wr_state_next = wr_state_reg;
     wr_addr_next  = wr_addr_reg;
     wr_high_next  = wr_high_reg;
+    acc_hit_next  = acc_hit_reg;
+    acc_all_next  = acc_all_reg;
     unlock        = 1'b0;
 
     // lock on the fourth sync at one offset
@@ -220,21 +257,27 @@ module lroc_cmd (
       wr_state_next = WR_IDLE;
     end
 
-    // register write slots
+    // register access slots, parsed alike whatever chip the access addresses
     if (frame_due) begin
       if (data_ok) begin
-        if (wr_state_reg == WR_DATA_HI) begin
-          wr_high_next  = frame_reg[`LROC_FR_DATA];
-          wr_state_next = WR_DATA_LO;
-        end else begin
-          wr_state_next = WR_IDLE;
-        end
+        case (wr_state_reg)
+          WR_ADDR: begin
+            wr_addr_next  = frame_reg[`LROC_FR_DATA];
+            wr_state_next = WR_DATA_HI;
+          end
+          WR_DATA_HI: begin
+            wr_high_next  = frame_reg[`LROC_FR_DATA];
+            wr_state_next = WR_DATA_LO;
+          end
+          default: wr_state_next = WR_IDLE;
+        endcase
       end else begin
         wr_state_next = WR_IDLE;
       end
-      if (execute && (code == `LROC_CODE_REG_WRITE)) begin
-        wr_addr_next  = frame_reg[`LROC_FR_ADDR];
-        wr_state_next = WR_DATA_HI;
+      if (access_start) begin
+        wr_state_next = (code == `LROC_CODE_REG_WRITE) ? WR_ADDR : RD_ADDR;
+        acc_hit_next  = id_hit_reg;
+        acc_all_next  = id_all_reg;
       end
     end
 
@@ -265,6 +308,8 @@ module lroc_cmd (
       wr_state_reg <= WR_IDLE;
       wr_addr_reg  <= {BYTE_W{1'b0}};
       wr_high_reg  <= {BYTE_W{1'b0}};
+      acc_hit_reg  <= 1'b0;
+      acc_all_reg  <= 1'b0;
     end else if (bx_phase == PHASE_DECODE) begin
       ring_reg     <= ring_next;
       locked_reg   <= locked_next;
@@ -274,8 +319,29 @@ module lroc_cmd (
       wr_state_reg <= wr_state_next;
       wr_addr_reg  <= wr_addr_next;
       wr_high_reg  <= wr_high_next;
+      acc_hit_reg  <= acc_hit_next;
+      acc_all_reg  <= acc_all_next;
     end
   end
+
+  // ---------------------------------------------------------------------------
+  // Execution by chip ID
+  // ---------------------------------------------------------------------------
+  // The line registers decide the automatic injection triggers, which take
+  // tags, so they must agree on every chip and are written only by ID 15.
+  wire line_addr;
+  wire wr_exec;
+  wire rd_exec;
+  wire req_exec;
+  wire clear_exec;
+
+  assign line_addr = (wr_addr_reg == `LROC_REG_LATENCY) | (wr_addr_reg == `LROC_REG_INJ_CTRL) |
+                     (wr_addr_reg == `LROC_REG_INJ_DELAY) | (wr_addr_reg == `LROC_REG_INJ_WIDTH);
+
+  assign wr_exec = wr_done & acc_hit_reg & (acc_all_reg | ~line_addr);
+  assign rd_exec = rd_done & acc_hit_reg;
+  assign req_exec = execute & (code == `LROC_CODE_READ_REQ) & id_hit_reg;
+  assign clear_exec = execute & (code == `LROC_CODE_CLEAR) & id_hit_reg;
 
   // ---------------------------------------------------------------------------
   // Trigger release
@@ -361,11 +427,11 @@ module lroc_cmd (
   reg  [  `LROC_RADDR_W-1:0] reg_addr_reg;
   reg  [`LROC_RDATA16_W-1:0] reg_wdata_reg;
   reg                        bad_frame_reg;
+  reg                        trig_first_reg;
+  reg                        tags_checked_reg;
   wire                       decode;
-  wire                       reg_read;
 
-  assign decode   = (bx_phase == PHASE_DECODE);
-  assign reg_read = execute & (code == `LROC_CODE_REG_READ);
+  assign decode = (bx_phase == PHASE_DECODE);
 
   always @(posedge clk_per) begin
     if (rst_per) begin
@@ -385,24 +451,39 @@ module lroc_cmd (
       events_left_reg <= {EVENT_W{1'b0}};
     end else begin
       trig_valid_reg  <= decode & trig_fire;
-      req_valid_reg   <= decode & execute & (code == `LROC_CODE_READ_REQ);
-      clear_reg       <= decode & execute & (code == `LROC_CODE_CLEAR);
+      req_valid_reg   <= decode & req_exec;
+      clear_reg       <= decode & clear_exec;
       bcr_reg         <= decode & execute & (code == `LROC_CODE_BCR);
       ecr_reg         <= decode & execute & (code == `LROC_CODE_ECR);
       inject_reg      <= decode & execute & (code == `LROC_CODE_INJECT);
-      reg_wr_reg      <= decode & wr_done;
-      reg_rd_reg      <= decode & reg_read;
+      reg_wr_reg      <= decode & wr_exec;
+      reg_rd_reg      <= decode & rd_exec;
       bad_frame_reg   <= bad_frame_next;
       events_left_reg <= events_left_next;
       if (decode && trig_fire) trig_tag_reg <= trig_fire_tag;
-      if (decode && execute && (code == `LROC_CODE_READ_REQ))
-        req_tag_reg <= frame_reg[`LROC_FR_TAG];
-      if (decode && wr_done) begin
+      if (decode && req_exec) req_tag_reg <= frame_reg[`LROC_FR_TAG];
+      if (decode && wr_exec) begin
         reg_addr_reg  <= wr_addr_reg;
         reg_wdata_reg <= {wr_high_reg, frame_reg[`LROC_FR_DATA]};
-      end else if (decode && reg_read) begin
-        reg_addr_reg <= frame_reg[`LROC_FR_ADDR];
+      end else if (decode && rd_exec) begin
+        reg_addr_reg <= frame_reg[`LROC_FR_DATA];
       end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // First trigger after reset
+  // ---------------------------------------------------------------------------
+  // The first command trigger takes its tag unchecked. Tags count as checked
+  // from the cycle after its release pulse, so a read in the release crossing
+  // still finds the flag clear.
+  always @(posedge clk_per) begin
+    if (rst_per) begin
+      trig_first_reg   <= 1'b0;
+      tags_checked_reg <= 1'b0;
+    end else begin
+      trig_first_reg   <= decode & trig_fire & ~tags_checked_reg;
+      tags_checked_reg <= tags_checked_reg | trig_first_reg;
     end
   end
 
@@ -410,6 +491,8 @@ module lroc_cmd (
   assign bad_frame      = bad_frame_reg;
   assign m_trig_valid   = trig_valid_reg;
   assign m_trig_tag     = trig_tag_reg;
+  assign m_trig_first   = trig_first_reg;
+  assign tags_checked   = tags_checked_reg;
   assign m_req_valid    = req_valid_reg;
   assign m_req_tag      = req_tag_reg;
   assign clear          = clear_reg;

@@ -167,6 +167,10 @@
 `define LROC_FR_ADDR          11:4
 `define LROC_FR_DATA          11:4
 `define LROC_FR_INDEX         3:2
+`define LROC_FR_CHIP_ID       11:8
+`define LROC_INDEX_HIGH       2'd0
+`define LROC_INDEX_LOW        2'd1
+`define LROC_INDEX_ADDR       2'd2
 `define LROC_SYNC_FRAME       16'hF69A
 `define LROC_LOCK_SYNCS       4
 `define LROC_UNLOCK_BAD       8
@@ -348,6 +352,10 @@
 `define LROC_RDATA16_W        16
 `define LROC_CHIP_ID          16'h1E01
 
+// chip addressing, ID 15 addresses every chip of a command line
+`define LROC_CHIP_ID_W        4
+`define LROC_CHIP_ID_ALL      4'hF
+
 // configuration fields
 `define LROC_WINDOW_W         `LROC_OFFSET_W
 `define LROC_TIMEOUT_W        16
@@ -402,6 +410,7 @@
 `define LROC_REG_NEXT_TAG     8'h34
 `define LROC_REG_LUMI_STATUS  8'h35
 `define LROC_REG_LUMI_NIBBLE  8'h36
+`define LROC_REG_CHIP_ID      8'h37
 `define LROC_REG_CNT_CLEAR    8'h3F
 `define LROC_REG_CNT_LOSS0    8'h40
 
@@ -424,6 +433,7 @@
 `define LROC_ST_DESYNC        2
 `define LROC_ST_STAMP_VALID   3
 `define LROC_ST_BC_SYNCED     4
+`define LROC_ST_TAGS_CHECKED  5
 
 // luminosity control and status bits
 `define LROC_LUMI_CTRL_W      8

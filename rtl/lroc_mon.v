@@ -14,6 +14,8 @@ module lroc_mon #(
     input  wire                              inject,
     input  wire                              bad_frame,
     input  wire                              locked,
+    input  wire                              tags_checked,
+    input  wire [       `LROC_CHIP_ID_W-1:0] chip_id,
     input  wire                              trig_busy,
     input  wire                              trig_lost,
     input  wire                              tag_err,
@@ -193,7 +195,9 @@ module lroc_mon #(
   reg  [DATA_W-1:0] rdata_next;
   reg  [DATA_W-1:0] rdata_reg;
 
-  assign status = {{(DATA_W - 5) {1'b0}}, bc_checked, stamps_valid, desync, trig_busy, locked};
+  assign status = {
+    {(DATA_W - 6) {1'b0}}, tags_checked, bc_checked, stamps_valid, desync, trig_busy, locked
+  };
 
   always @* begin
     case (s_mon_addr)
@@ -226,6 +230,7 @@ module lroc_mon #(
       .bx_phase        (bx_phase),
       .cfg_mon_interval(cfg_mon_interval),
       .status          (status),
+      .chip_id         (chip_id),
       .bcnt_now        (bcnt_now),
       .cnt_addr        (block_addr),
       .cnt_value       (block_count),

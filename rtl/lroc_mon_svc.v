@@ -11,6 +11,7 @@ module lroc_mon_svc #(
     input  wire [       `LROC_PHASE_W-1:0] bx_phase,
     input  wire [`LROC_MON_INTERVAL_W-1:0] cfg_mon_interval,
     input  wire [     `LROC_RDATA16_W-1:0] status,
+    input  wire [     `LROC_CHIP_ID_W-1:0] chip_id,
     input  wire [        `LROC_BCNT_W-1:0] bcnt_now,
     output wire [       `LROC_RADDR_W-1:0] cnt_addr,
     input  wire [         `LROC_CNT_W-1:0] cnt_value,
@@ -30,6 +31,7 @@ module lroc_mon_svc #(
   localparam DATA_W = `LROC_RDATA16_W;
   localparam BLOCK_W = `LROC_BLOCK_W;
   localparam ENTRY_W = ADDR_W + DATA_W;
+  localparam ID_W = `LROC_CHIP_ID_W;
   localparam DEPTH = 4;
   localparam PTR_W = 2;
   localparam COUNT_W = 3;
@@ -154,7 +156,11 @@ module lroc_mon_svc #(
     end else if (load) begin
       out_valid_reg    <= pop | mon_take | lumi_take;
       out_register_reg <= pop;
-      if (pop) out_block_reg <= {`LROC_BT_REGISTER, head, {(BLOCK_W - 8 - ENTRY_W) {1'b0}}};
+      // The chip ID changes only in a periphery reset, which empties the queue.
+      if (pop)
+        out_block_reg <= {
+          `LROC_BT_REGISTER, head, chip_id, {(BLOCK_W - 8 - ENTRY_W - ID_W) {1'b0}}
+        };
       else if (mon_take)
         out_block_reg <= {`LROC_BT_MONITOR, status, bcnt_now, mon_addr_reg, cnt_value, 4'd0};
       else if (lumi_take) out_block_reg <= s_lumi_block;

@@ -11,6 +11,7 @@ module lroc_top #(
     input  wire                                            rst_per_n,
     input  wire                                            rst_bx_n,
     input  wire [                         `LROC_CMD_W-1:0] cmd_i,
+    input  wire [                     `LROC_CHIP_ID_W-1:0] chip_id_i,
     input  wire [             N_COL*`LROC_PIX_PER_COL-1:0] disc_i,
     output wire [             N_COL*`LROC_PIX_PER_COL-1:0] inj_o,
     output wire [N_COL*`LROC_PIX_PER_COL*`LROC_TRIM_W-1:0] trim_o,
@@ -52,12 +53,28 @@ module lroc_top #(
   );
 
   // ---------------------------------------------------------------------------
+  // Chip ID pins
+  // ---------------------------------------------------------------------------
+  wire [`LROC_CHIP_ID_W-1:0] chip_id_pins;
+  wire [`LROC_CHIP_ID_W-1:0] chip_id;
+
+  lroc_sync #(
+      .WIDTH(`LROC_CHIP_ID_W)
+  ) u_chip_id_sync (
+      .clk(clk_per),
+      .d  (chip_id_i),
+      .q  (chip_id_pins)
+  );
+
+  // ---------------------------------------------------------------------------
   // Command decoder
   // ---------------------------------------------------------------------------
   wire                       cmd_locked;
+  wire                       cmd_tags_checked;
   wire                       cmd_bad_frame;
   wire                       cmd_trig_valid;
   wire [    `LROC_TAG_W-1:0] cmd_trig_tag;
+  wire                       cmd_trig_first;
   wire                       cmd_req_valid;
   wire [    `LROC_TAG_W-1:0] cmd_req_tag;
   wire                       cmd_clear;
@@ -74,10 +91,13 @@ module lroc_top #(
       .rst_per       (rst_per),
       .bx_phase      (bx_phase),
       .cmd_i         (cmd_i),
+      .chip_id       (chip_id),
       .locked        (cmd_locked),
       .bad_frame     (cmd_bad_frame),
       .m_trig_valid  (cmd_trig_valid),
       .m_trig_tag    (cmd_trig_tag),
+      .m_trig_first  (cmd_trig_first),
+      .tags_checked  (cmd_tags_checked),
       .m_req_valid   (cmd_req_valid),
       .m_req_tag     (cmd_req_tag),
       .clear         (cmd_clear),
@@ -143,6 +163,8 @@ module lroc_top #(
       .s_reg_rd_valid    (cmd_reg_rd_valid),
       .s_reg_addr        (cmd_reg_addr),
       .s_reg_wdata       (cmd_reg_wdata),
+      .chip_id_pins      (chip_id_pins),
+      .chip_id           (chip_id),
       .cfg_latency       (cfg_latency),
       .cfg_latency_eff   (cfg_latency_eff),
       .cfg_window        (cfg_window),
@@ -218,6 +240,7 @@ module lroc_top #(
       .bx_phase        (bx_phase),
       .s_trig_valid    (cmd_trig_valid),
       .s_trig_tag      (cmd_trig_tag),
+      .s_trig_first    (cmd_trig_first),
       .s_req_valid     (cmd_req_valid),
       .s_req_tag       (cmd_req_tag),
       .clear           (cmd_clear),
@@ -280,6 +303,8 @@ module lroc_top #(
       .inject            (cmd_inject),
       .bad_frame         (cmd_bad_frame),
       .locked            (cmd_locked),
+      .tags_checked      (cmd_tags_checked),
+      .chip_id           (chip_id),
       .trig_busy         (trig_busy),
       .trig_lost         (trig_lost),
       .tag_err           (trig_tag_err),

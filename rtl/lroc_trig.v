@@ -12,6 +12,7 @@ module lroc_trig #(
     input  wire [  `LROC_PHASE_W-1:0] bx_phase,
     input  wire                       s_trig_valid,
     input  wire [    `LROC_TAG_W-1:0] s_trig_tag,
+    input  wire                       s_trig_first,
     input  wire                       s_req_valid,
     input  wire [    `LROC_TAG_W-1:0] s_req_tag,
     input  wire                       clear,
@@ -94,6 +95,7 @@ module lroc_trig #(
   // commands of the crossing
   reg                     cmd_trig_reg;
   reg  [       TAG_W-1:0] cmd_tag_reg;
+  reg                     cmd_first_reg;
   reg                     inj_reg;
   reg                     req_reg;
   reg  [       TAG_W-1:0] req_tag_reg;
@@ -199,14 +201,16 @@ module lroc_trig #(
 
   always @(posedge clk_per) begin
     if (rst_per) begin
-      cmd_tag_reg <= {TAG_W{1'b0}};
-      req_tag_reg <= {TAG_W{1'b0}};
-      bcnt_reg    <= {`LROC_BCNT_W{1'b0}};
-      desync_reg  <= 1'b0;
-      gap_reg     <= 1'b0;
+      cmd_tag_reg   <= {TAG_W{1'b0}};
+      cmd_first_reg <= 1'b0;
+      req_tag_reg   <= {TAG_W{1'b0}};
+      bcnt_reg      <= {`LROC_BCNT_W{1'b0}};
+      desync_reg    <= 1'b0;
+      gap_reg       <= 1'b0;
     end else begin
       if (s_trig_valid) begin
-        cmd_tag_reg <= s_trig_tag;
+        cmd_tag_reg   <= s_trig_tag;
+        cmd_first_reg <= s_trig_first;
       end
       if (s_req_valid) begin
         req_tag_reg <= s_req_tag;
@@ -227,16 +231,18 @@ module lroc_trig #(
   // counter change in phase 4 only, so the values match those of phase 3.
   wire               cmd_trig_next;
   wire [  TAG_W-1:0] cmd_tag_next;
+  wire               cmd_first_next;
   wire               ecr_next;
   wire [  TAG_W-1:0] tag_diff_next;
   reg  [  TAG_W-1:0] tag_diff_reg;
   reg  [EVCNT_W-1:0] evcnt_shift_reg;
   reg  [EVCNT_W-1:0] evcnt_base_reg;
 
-  assign cmd_trig_next = s_trig_valid | (cmd_trig_reg & ~ph_look);
-  assign cmd_tag_next  = s_trig_valid ? s_trig_tag : cmd_tag_reg;
-  assign ecr_next      = ecr | (ecr_reg & ~ph_look);
-  assign tag_diff_next = cmd_tag_next - tag_cnt_reg;
+  assign cmd_trig_next  = s_trig_valid | (cmd_trig_reg & ~ph_look);
+  assign cmd_tag_next   = s_trig_valid ? s_trig_tag : cmd_tag_reg;
+  assign cmd_first_next = s_trig_valid ? s_trig_first : cmd_first_reg;
+  assign ecr_next       = ecr | (ecr_reg & ~ph_look);
+  assign tag_diff_next  = cmd_tag_next - tag_cnt_reg;
 
   always @(posedge clk_per) begin
     if (rst_per) begin
@@ -245,7 +251,7 @@ module lroc_trig #(
       evcnt_base_reg  <= {EVCNT_W{1'b0}};
     end else begin
       tag_diff_reg <= tag_diff_next;
-      evcnt_shift_reg <= cmd_trig_next ?
+      evcnt_shift_reg <= (cmd_trig_next & ~cmd_first_next) ?
           {{EXT_W{tag_diff_next[TAG_W-1]}}, tag_diff_next} : {EVCNT_W{1'b0}};
       evcnt_base_reg <= ecr_next ? {EVCNT_W{1'b0}} : evcnt_reg;
     end
@@ -261,7 +267,8 @@ module lroc_trig #(
   wire             to_fire;
 
   // A command trigger that misses the counter adopts its tag, and its event
-  // count moves by the tag difference read as a signed number.
+  // count moves by the tag difference read as a signed number. The first
+  // command trigger after a periphery reset adopts its tag without a check.
   assign rel_any = cmd_trig_reg | inj_reg;
   assign rel_tag = cmd_trig_reg ? cmd_tag_reg : tag_cnt_reg;
   assign req_state = state_flat[req_tag_reg*ST_W+:ST_W];
@@ -292,7 +299,7 @@ module lroc_trig #(
       rel_free_reg   <= free_vec[rel_tag];
       rel_inj_reg    <= inj_reg & ~cmd_trig_reg;
       inj_lost_reg   <= inj_reg & cmd_trig_reg;
-      mismatch_reg   <= cmd_trig_reg & (tag_diff_reg != {TAG_W{1'b0}});
+      mismatch_reg   <= cmd_trig_reg & ~cmd_first_reg & (tag_diff_reg != {TAG_W{1'b0}});
       rel_evcnt_reg  <= evcnt_base_reg + evcnt_shift_reg;
       req_seen_reg   <= req_reg;
       req_ok_reg     <= req_ok;

@@ -1,5 +1,5 @@
 // =============================================================================
-// lroc_cfg_chk.sv : column path and register block checks for lroc_cfg
+// lroc_cfg_chk.sv : column path, register block and chip ID checks
 // =============================================================================
 `include "lroc_defs.vh"
 
@@ -10,7 +10,8 @@ module lroc_cfg_chk (
     input wire [`LROC_STAMP_W-1:0] cfg_latency,
     input wire [`LROC_STAMP_W-1:0] cfg_latency_eff,
     input wire                     correction,
-    input wire [             18:0] corrected,
+    input wire [             19:0] corrected,
+    input wire [`LROC_CHIP_ID_W-1:0] chip_id,
     input wire                     m_mon_wr_valid,
     input wire                     m_mon_rd_valid,
     input wire [`LROC_RADDR_W-1:0] m_mon_addr,
@@ -44,6 +45,8 @@ module lroc_cfg_chk (
   reg [`LROC_STAMP_W-1:0] latency_reg;
   reg [`LROC_STAMP_W-1:0] latency_eff_reg;
   reg [             31:0] col_mask_reg;
+  reg [`LROC_CHIP_ID_W-1:0] chip_id_reg;
+  reg                     id_corrected_reg;
 
   always @(posedge clk_per) begin
     if (rst_per) begin
@@ -55,6 +58,8 @@ module lroc_cfg_chk (
       rsp_reg       <= 1'b0;
       pix_rdata_reg <= {`LROC_RDATA_W{1'b0}};
       latency_reg   <= {`LROC_STAMP_W{1'b0}};
+      chip_id_reg   <= {`LROC_CHIP_ID_W{1'b0}};
+      id_corrected_reg <= 1'b0;
     end else begin
       latency_eff_reg <= cfg_latency_eff;
       col_mask_reg    <= col_mask;
@@ -66,6 +71,8 @@ module lroc_cfg_chk (
       rsp_reg       <= m_stamp_rsp_valid;
       pix_rdata_reg <= pix_rdata;
       latency_reg   <= cfg_latency;
+      chip_id_reg   <= chip_id;
+      id_corrected_reg <= corrected[19];
     end
   end
 
@@ -114,6 +121,8 @@ module lroc_cfg_chk (
       assert (!run_reg || (correction == corrected_reg));
       assert (!run_reg || (pix_rdata == pix_rdata_reg) || (phase_reg == `LROC_PHASE_COL_READ));
       assert (!run_reg || (bx_phase != `LROC_PHASE_LAST) || col_inputs_still);
+      assert (!run_reg || (chip_id == chip_id_reg));
+      assert (!(id_corrected_reg && corrected[19]));
     end
   end
 `else
@@ -170,6 +179,17 @@ module lroc_cfg_chk (
   assert property (@(posedge clk_per) disable iff (check_off)
       run_reg && (bx_phase == `LROC_PHASE_LAST) |-> col_inputs_still)
   else $error("effective latency or column mask changed inside the window of the column inputs");
+
+  // The chip ID register has no reset of its own, so lroc_tmr_chk never
+  // starts on it. These two checks stand in for it. A deliberate upset of two
+  // copies must turn them off as well.
+  a_chip_id_hold :
+  assert property (@(posedge clk_per) disable iff (check_off) run_reg |-> (chip_id == chip_id_reg))
+  else $error("chip ID changed outside a periphery reset");
+
+  a_chip_id_scrubbed :
+  assert property (@(posedge clk_per) disable iff (check_off) id_corrected_reg |-> !corrected[19])
+  else $error("chip ID copies still disagree a cycle after a correction");
 `endif
 
 endmodule
@@ -182,6 +202,7 @@ bind lroc_cfg lroc_cfg_chk u_cfg_chk (
     .cfg_latency_eff  (cfg_latency_eff),
     .correction       (correction),
     .corrected        (corrected),
+    .chip_id          (chip_id_q),
     .m_mon_wr_valid   (m_mon_wr_valid),
     .m_mon_rd_valid   (m_mon_rd_valid),
     .m_mon_addr       (m_mon_addr),

@@ -1,5 +1,5 @@
 // =============================================================================
-// lroc_cmd_chk.sv : output pulse and lock checks for lroc_cmd
+// lroc_cmd_chk.sv : pulse, lock and addressing checks for lroc_cmd
 // =============================================================================
 `include "lroc_defs.vh"
 
@@ -10,6 +10,8 @@ module lroc_cmd_chk (
     input wire                     locked,
     input wire                     bad_frame,
     input wire                     m_trig_valid,
+    input wire                     m_trig_first,
+    input wire                     tags_checked,
     input wire                     m_req_valid,
     input wire                     clear,
     input wire                     bcr,
@@ -17,7 +19,8 @@ module lroc_cmd_chk (
     input wire                     inject,
     input wire                     m_reg_wr_valid,
     input wire                     m_reg_rd_valid,
-    input wire [              1:0] wr_state,
+    input wire [`LROC_RADDR_W-1:0] m_reg_addr,
+    input wire [              2:0] wr_state,
     input wire [             31:0] ring,
     input wire                     lock_found,
     input wire [              1:0] lock_found_sel,
@@ -25,12 +28,20 @@ module lroc_cmd_chk (
     input wire                     abort,
     input wire                     execute,
     input wire                     data_ok,
-    input wire [              3:0] code
+    input wire [              3:0] code,
+    input wire                     id_hit,
+    input wire                     id_all,
+    input wire                     acc_hit,
+    input wire                     acc_all,
+    input wire                     wr_done,
+    input wire                     rd_done,
+    input wire                     line_addr
 );
 
   localparam [`LROC_PHASE_W-1:0] PHASE_BAD_2 = `LROC_PHASE_CMD + 4'd2;
   localparam [`LROC_PHASE_W-1:0] PHASE_BAD_3 = `LROC_PHASE_CMD + 4'd4;
   localparam [`LROC_PHASE_W-1:0] PHASE_DECODE = `LROC_PHASE_CMD - 4'd1;
+  localparam [2:0] RD_ADDR = 3'd4;
 
   wire [7:0] pulses;
   wire       any_pulse;
@@ -49,6 +60,20 @@ module lroc_cmd_chk (
   assign lock_gain = decode & ~locked & lock_found;
   assign code_done = decode & execute;
 
+  // addressed commands at the end of their last frame
+  wire req_done;
+  wire clear_done;
+  wire write_end;
+  wire read_end;
+  wire line_write;
+
+  assign req_done   = code_done & (code == `LROC_CODE_READ_REQ);
+  assign clear_done = code_done & (code == `LROC_CODE_CLEAR);
+  assign write_end  = decode & wr_done;
+  assign read_end   = decode & rd_done;
+  assign line_write = (m_reg_addr == `LROC_REG_LATENCY) | (m_reg_addr == `LROC_REG_INJ_CTRL) |
+                      (m_reg_addr == `LROC_REG_INJ_DELAY) | (m_reg_addr == `LROC_REG_INJ_WIDTH);
+
   // ---------------------------------------------------------------------------
   // History
   // ---------------------------------------------------------------------------
@@ -57,6 +82,9 @@ module lroc_cmd_chk (
   reg       bad_2_reg;
   reg       trig_seen_reg;
   reg       locked_cmd_reg;
+  reg       first_seen_reg;
+  reg       first_reg;
+  reg       tags_checked_reg;
 
   always @(posedge clk_per) begin
     if (rst_per) begin
@@ -65,9 +93,15 @@ module lroc_cmd_chk (
       bad_2_reg      <= 1'b0;
       trig_seen_reg  <= 1'b0;
       locked_cmd_reg <= 1'b0;
+      first_seen_reg   <= 1'b0;
+      first_reg        <= 1'b0;
+      tags_checked_reg <= 1'b0;
     end else begin
       pulses_reg <= pulses;
       bad_reg    <= bad_frame;
+      first_seen_reg   <= first_seen_reg | m_trig_first;
+      first_reg        <= m_trig_first;
+      tags_checked_reg <= tags_checked;
       if (bx_phase == `LROC_PHASE_CMD) begin
         bad_2_reg      <= bad_frame;
         locked_cmd_reg <= locked;
@@ -114,7 +148,15 @@ module lroc_cmd_chk (
               (bx_phase == PHASE_BAD_3));
       assert (!(bad_frame && bad_reg));
       assert (!bad_frame || (bx_phase == `LROC_PHASE_CMD) || bad_2_reg);
-      assert (wr_state != 2'd3);
+      assert (wr_state <= RD_ADDR);
+      assert (!m_trig_first || m_trig_valid);
+      assert (!(m_trig_first && first_seen_reg));
+      assert (!tags_checked_reg || tags_checked);
+      assert (tags_checked_reg || !tags_checked || first_reg);
+      assert (!m_trig_valid || m_trig_first || tags_checked);
+      assert (!(m_req_valid || clear) || id_hit);
+      assert (!(m_reg_wr_valid || m_reg_rd_valid) || acc_hit);
+      assert (!(m_reg_wr_valid && line_write) || acc_all);
       assert (!((bx_phase == `LROC_PHASE_CMD) && locked && locked_cmd_reg) || (ring == 32'd0));
     end
   end
@@ -154,8 +196,43 @@ module lroc_cmd_chk (
   else $error("later dropped-frame pulse without the earlier one");
 
   a_wr_state :
-  assert property (@(posedge clk_per) disable iff (check_off) wr_state != 2'd3)
-  else $error("register write state out of range");
+  assert property (@(posedge clk_per) disable iff (check_off) wr_state <= RD_ADDR)
+  else $error("register access state out of range");
+
+  a_first_valid :
+  assert property (@(posedge clk_per) disable iff (check_off) m_trig_first |-> m_trig_valid)
+  else $error("first-trigger flag without a trigger");
+
+  a_first_once :
+  assert property (@(posedge clk_per) disable iff (check_off) !(m_trig_first && first_seen_reg))
+  else $error("second first-trigger flag since the reset");
+
+  a_first_unchecked :
+  assert property (@(posedge clk_per) disable iff (check_off)
+      m_trig_valid && !tags_checked |-> m_trig_first)
+  else $error("trigger released unchecked without the first-trigger flag");
+
+  a_tags_checked_hold :
+  assert property (@(posedge clk_per) disable iff (check_off) tags_checked_reg |-> tags_checked)
+  else $error("tags-checked flag fell without a periphery reset");
+
+  a_tags_checked_rise :
+  assert property (@(posedge clk_per) disable iff (check_off)
+      !tags_checked_reg && tags_checked |-> first_reg)
+  else $error("tags-checked flag rose other than the cycle after the first trigger");
+
+  a_addressed_command :
+  assert property (@(posedge clk_per) disable iff (check_off) m_req_valid || clear |-> id_hit)
+  else $error("read request or clear executed for another chip");
+
+  a_addressed_access :
+  assert property (@(posedge clk_per) disable iff (check_off)
+      m_reg_wr_valid || m_reg_rd_valid |-> acc_hit)
+  else $error("register access executed for another chip");
+
+  a_line_broadcast :
+  assert property (@(posedge clk_per) disable iff (check_off) m_reg_wr_valid && line_write |-> acc_all)
+  else $error("line register written by an access to one chip");
 
   a_search_idle :
   assert property (@(posedge clk_per) disable iff (check_off)
@@ -224,6 +301,54 @@ module lroc_cmd_chk (
 
   c_code_sync :
   cover property (@(posedge clk_per) disable iff (check_off) code_done && (code == `LROC_CODE_SYNC));
+
+  c_first_trigger :
+  cover property (@(posedge clk_per) disable iff (check_off) m_trig_first);
+
+  // own ID, another chip's ID and ID 15, for each addressed command
+  c_read_req_own :
+  cover property (@(posedge clk_per) disable iff (check_off) req_done && id_hit && !id_all);
+
+  c_read_req_other :
+  cover property (@(posedge clk_per) disable iff (check_off) req_done && !id_hit);
+
+  c_read_req_all :
+  cover property (@(posedge clk_per) disable iff (check_off) req_done && id_all);
+
+  c_clear_own :
+  cover property (@(posedge clk_per) disable iff (check_off) clear_done && id_hit && !id_all);
+
+  c_clear_other :
+  cover property (@(posedge clk_per) disable iff (check_off) clear_done && !id_hit);
+
+  c_clear_all :
+  cover property (@(posedge clk_per) disable iff (check_off) clear_done && id_all);
+
+  c_write_own :
+  cover property (@(posedge clk_per) disable iff (check_off)
+      write_end && acc_hit && !acc_all && !line_addr);
+
+  c_write_other :
+  cover property (@(posedge clk_per) disable iff (check_off) write_end && !acc_hit);
+
+  c_write_all :
+  cover property (@(posedge clk_per) disable iff (check_off) write_end && acc_all);
+
+  c_read_own :
+  cover property (@(posedge clk_per) disable iff (check_off) read_end && acc_hit && !acc_all);
+
+  c_read_other :
+  cover property (@(posedge clk_per) disable iff (check_off) read_end && !acc_hit);
+
+  c_read_all :
+  cover property (@(posedge clk_per) disable iff (check_off) read_end && acc_all);
+
+  c_abort_other :
+  cover property (@(posedge clk_per) disable iff (check_off) decode && abort && !acc_hit);
+
+  c_line_write_refused :
+  cover property (@(posedge clk_per) disable iff (check_off)
+      write_end && acc_hit && !acc_all && line_addr);
 `endif
 
 endmodule
@@ -235,6 +360,8 @@ bind lroc_cmd lroc_cmd_chk u_cmd_chk (
     .locked        (locked),
     .bad_frame     (bad_frame),
     .m_trig_valid  (m_trig_valid),
+    .m_trig_first  (m_trig_first),
+    .tags_checked  (tags_checked),
     .m_req_valid   (m_req_valid),
     .clear         (clear),
     .bcr           (bcr),
@@ -242,6 +369,7 @@ bind lroc_cmd lroc_cmd_chk u_cmd_chk (
     .inject        (inject),
     .m_reg_wr_valid(m_reg_wr_valid),
     .m_reg_rd_valid(m_reg_rd_valid),
+    .m_reg_addr    (m_reg_addr),
     .wr_state      (wr_state_reg),
     .ring          (ring_reg),
     .lock_found    (lock_found),
@@ -250,5 +378,12 @@ bind lroc_cmd lroc_cmd_chk u_cmd_chk (
     .abort         (abort),
     .execute       (execute),
     .data_ok       (data_ok),
-    .code          (code)
+    .code          (code),
+    .id_hit        (id_hit_reg),
+    .id_all        (id_all_reg),
+    .acc_hit       (acc_hit_reg),
+    .acc_all       (acc_all_reg),
+    .wr_done       (wr_done),
+    .rd_done       (rd_done),
+    .line_addr     (line_addr)
 );

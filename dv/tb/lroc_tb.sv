@@ -18,6 +18,7 @@ module lroc_tb;
   logic                                   rst_per_n;
   logic                                   rst_bx_n;
   logic [                            3:0] cmd_i;
+  logic [                            3:0] chip_id_i;
   logic [                     PIXELS-1:0] disc_i;
   wire  [                     PIXELS-1:0] inj_o;
   wire  [      PIXELS*`LROC_TRIM_W-1:0] trim_o;
@@ -38,6 +39,7 @@ module lroc_tb;
       .rst_per_n(rst_per_n),
       .rst_bx_n (rst_bx_n),
       .cmd_i    (cmd_i),
+      .chip_id_i(chip_id_i),
       .disc_i   (disc_i),
       .inj_o    (inj_o),
       .trim_o   (trim_o),
@@ -124,6 +126,7 @@ module lroc_tb;
   // verilator lint_off WIDTHCONCAT
   initial disc_i = '0;
   // verilator lint_on WIDTHCONCAT
+  initial chip_id_i = 4'd0;
 
   initial begin
     int unsigned seed;

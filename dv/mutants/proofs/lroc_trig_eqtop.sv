@@ -76,6 +76,7 @@ module lroc_trig_eqtop #(
       .bx_phase        (phase),
       .s_trig_valid    (s_trig_valid),
       .s_trig_tag      (s_trig_tag),
+      .s_trig_first    (1'b0),
       .s_req_valid     (s_req_valid),
       .s_req_tag       (s_req_tag),
       .clear           (clear),

@@ -120,6 +120,8 @@ module tb_mon;
       .inject            (inject),
       .bad_frame         (bad_frame),
       .locked            (locked),
+      .tags_checked      (1'b0),
+      .chip_id           (4'd0),
       .trig_busy         (trig_busy),
       .trig_lost         (trig_lost),
       .tag_err           (tag_err),

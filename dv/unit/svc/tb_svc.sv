@@ -56,6 +56,7 @@ module tb_svc;
       .bx_phase        (bx_phase),
       .cfg_mon_interval(mon_interval),
       .status          (16'h0000),
+      .chip_id         (4'd0),
       .bcnt_now        (12'h000),
       .cnt_addr        (),
       .cnt_value       (16'h0000),

@@ -73,6 +73,7 @@ module tb_trig;
       .bx_phase        (bx_phase),
       .s_trig_valid    (s_trig_valid),
       .s_trig_tag      (s_trig_tag),
+      .s_trig_first    (1'b0),
       .s_req_valid     (s_req_valid),
       .s_req_tag       (s_req_tag),
       .clear           (clear),
