@@ -48,6 +48,7 @@
 #define LROC_REG_NEXT_TAG       0x34u
 #define LROC_REG_LUMI_STATUS    0x35u
 #define LROC_REG_LUMI_NIBBLE    0x36u
+#define LROC_REG_CHIP_ID        0x37u
 #define LROC_REG_CNT_CLEAR      0x3Fu
 #define LROC_REG_CNT_LOSS(col)  (0x40u + (unsigned)(col))
 
@@ -77,8 +78,14 @@
 #define LROC_STATUS_DESYNC      0x0004u
 #define LROC_STATUS_STAMP_VALID 0x0008u
 #define LROC_STATUS_BC_CHECKED  0x0010u
+#define LROC_STATUS_TAGS_CHECKED 0x0020u
 
 #define LROC_CNT_CLEAR_ALL      0x0001u
+
+/* written only by commands addressed to every chip */
+#define LROC_REG_IS_LINE(addr) \
+  ((unsigned)(addr) == LROC_REG_LATENCY || (unsigned)(addr) == LROC_REG_INJ_CTRL || \
+   (unsigned)(addr) == LROC_REG_INJ_DELAY || (unsigned)(addr) == LROC_REG_INJ_WIDTH)
 
 /* nibble of 2^k orbits, k from 4 to 15 */
 #define LROC_LUMI_CTRL(enable, k) \
@@ -88,6 +95,24 @@
 #define LROC_LUMI_STATUS_COUNTING 0x0001u
 #define LROC_LUMI_STATUS_READOUT  0x0002u
 #define LROC_LUMI_STATUS_SWEEP    0x0004u
+
+/* ---- Chip addressing (command payload bits 11:8) ------------------------ */
+#define LROC_CHIP_ID_ALL          0xFu
+#define LROC_CMD_CHIP_ID(id)      (((unsigned)(id) & 0xFu) << 8)
+#define LROC_CMD_CHIP_ID_OF(frame) ((unsigned)(((frame) >> 8) & 0xFu))
+
+/* data frame index of each byte of a register access */
+#define LROC_DATA_INDEX_HIGH      0u
+#define LROC_DATA_INDEX_LOW       1u
+#define LROC_DATA_INDEX_ADDR      2u
+#define LROC_CMD_DATA(byte, index) \
+  ((((unsigned)(byte) & 0xFFu) << 4) | (((unsigned)(index) & 0x3u) << 2))
+
+/* ---- Register blocks (type 0x33) ---------------------------------------- */
+#define LROC_BT_REGISTER          0x33u
+#define LROC_RB_ADDR(payload)     ((unsigned)(((payload) >> 48) & 0xFFu))
+#define LROC_RB_DATA(payload)     ((unsigned)(((payload) >> 32) & 0xFFFFu))
+#define LROC_RB_CHIP_ID(payload)  ((unsigned)(((payload) >> 28) & 0xFu))
 
 /* ---- Luminosity blocks (control blocks, type in payload bits 63:56) ----- */
 #define LROC_BLOCK_TYPE(payload)  ((unsigned)(((payload) >> 56) & 0xFFu))
