@@ -161,7 +161,7 @@ the end of the fourth consecutive sync frame found at one offset, 16 bits apart.
 decodes a frame every 16 bits at that offset and ignores sync frames at other offsets. It unlocks at
 the end of the eighth consecutive bad frame. Any good frame, sync included, ends a run of bad frames.
 While unlocked no command is executed. The dropped-frame counter counts every bad frame while locked,
-every aborted register write, and every loss of lock.
+every aborted register write or read, and every loss of lock.
 
 4.3 Commands
 ------------
