@@ -201,14 +201,14 @@ module lroc_cmd (
   wire data_ok;
   wire execute;
   wire frame_bad;
-  wire in_write;
+  wire in_access;
   wire abort;
 
   assign data_ok   = frame_due & parity_ok & (code == `LROC_CODE_DATA) & data_expected;
   assign execute   = frame_due & parity_ok & command_ok;
   assign frame_bad = frame_due & ~data_ok & ~execute;
-  assign in_write  = (wr_state_reg != WR_IDLE);
-  assign abort     = frame_due & in_write & ~data_ok;
+  assign in_access = (wr_state_reg != WR_IDLE);
+  assign abort     = frame_due & in_access & ~data_ok;
 
   // ---------------------------------------------------------------------------
   // Lock, bad-frame run and register access state

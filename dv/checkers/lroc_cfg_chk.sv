@@ -11,7 +11,7 @@ module lroc_cfg_chk (
     input wire [`LROC_STAMP_W-1:0] cfg_latency_eff,
     input wire                     correction,
     input wire [             19:0] corrected,
-    input wire [`LROC_CHIP_ID_W-1:0] chip_id,
+    input wire [              3:0] chip_id,
     input wire                     m_mon_wr_valid,
     input wire                     m_mon_rd_valid,
     input wire [`LROC_RADDR_W-1:0] m_mon_addr,
@@ -45,8 +45,8 @@ module lroc_cfg_chk (
   reg [`LROC_STAMP_W-1:0] latency_reg;
   reg [`LROC_STAMP_W-1:0] latency_eff_reg;
   reg [             31:0] col_mask_reg;
-  reg [`LROC_CHIP_ID_W-1:0] chip_id_reg;
-  reg                     id_corrected_reg;
+  reg [              3:0] chip_id_reg;
+  reg                     id_fix_reg;
 
   always @(posedge clk_per) begin
     if (rst_per) begin
@@ -58,8 +58,8 @@ module lroc_cfg_chk (
       rsp_reg       <= 1'b0;
       pix_rdata_reg <= {`LROC_RDATA_W{1'b0}};
       latency_reg   <= {`LROC_STAMP_W{1'b0}};
-      chip_id_reg   <= {`LROC_CHIP_ID_W{1'b0}};
-      id_corrected_reg <= 1'b0;
+      chip_id_reg   <= 4'd0;
+      id_fix_reg    <= 1'b0;
     end else begin
       latency_eff_reg <= cfg_latency_eff;
       col_mask_reg    <= col_mask;
@@ -72,7 +72,7 @@ module lroc_cfg_chk (
       pix_rdata_reg <= pix_rdata;
       latency_reg   <= cfg_latency;
       chip_id_reg   <= chip_id;
-      id_corrected_reg <= corrected[19];
+      id_fix_reg    <= corrected[19];
     end
   end
 
@@ -122,7 +122,7 @@ module lroc_cfg_chk (
       assert (!run_reg || (pix_rdata == pix_rdata_reg) || (phase_reg == `LROC_PHASE_COL_READ));
       assert (!run_reg || (bx_phase != `LROC_PHASE_LAST) || col_inputs_still);
       assert (!run_reg || (chip_id == chip_id_reg));
-      assert (!(id_corrected_reg && corrected[19]));
+      assert (!(id_fix_reg && corrected[19]));
     end
   end
 `else
@@ -188,7 +188,7 @@ module lroc_cfg_chk (
   else $error("chip ID changed outside a periphery reset");
 
   a_chip_id_scrubbed :
-  assert property (@(posedge clk_per) disable iff (check_off) id_corrected_reg |-> !corrected[19])
+  assert property (@(posedge clk_per) disable iff (check_off) id_fix_reg |-> !corrected[19])
   else $error("chip ID copies still disagree a cycle after a correction");
 `endif
 

@@ -67,10 +67,10 @@ module lroc_cmd_chk (
   wire read_end;
   wire line_write;
 
-  assign req_done   = code_done & (code == `LROC_CODE_READ_REQ);
+  assign req_done = code_done & (code == `LROC_CODE_READ_REQ);
   assign clear_done = code_done & (code == `LROC_CODE_CLEAR);
-  assign write_end  = decode & wr_done;
-  assign read_end   = decode & rd_done;
+  assign write_end = decode & wr_done;
+  assign read_end = decode & rd_done;
   assign line_write = (m_reg_addr == `LROC_REG_LATENCY) | (m_reg_addr == `LROC_REG_INJ_CTRL) |
                       (m_reg_addr == `LROC_REG_INJ_DELAY) | (m_reg_addr == `LROC_REG_INJ_WIDTH);
 
@@ -88,17 +88,17 @@ module lroc_cmd_chk (
 
   always @(posedge clk_per) begin
     if (rst_per) begin
-      pulses_reg     <= 8'd0;
-      bad_reg        <= 1'b0;
-      bad_2_reg      <= 1'b0;
-      trig_seen_reg  <= 1'b0;
-      locked_cmd_reg <= 1'b0;
+      pulses_reg       <= 8'd0;
+      bad_reg          <= 1'b0;
+      bad_2_reg        <= 1'b0;
+      trig_seen_reg    <= 1'b0;
+      locked_cmd_reg   <= 1'b0;
       first_seen_reg   <= 1'b0;
       first_reg        <= 1'b0;
       tags_checked_reg <= 1'b0;
     end else begin
-      pulses_reg <= pulses;
-      bad_reg    <= bad_frame;
+      pulses_reg       <= pulses;
+      bad_reg          <= bad_frame;
       first_seen_reg   <= first_seen_reg | m_trig_first;
       first_reg        <= m_trig_first;
       tags_checked_reg <= tags_checked;
