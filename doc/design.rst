@@ -13,7 +13,7 @@ Unit            Instances   Clock     Function
 =============== =========== ========= ============================================================
 lroc_rst        1           both      reset synchronizers, stretching, cross-domain resets
 lroc_phase      1           both      crossing phase counter locked to a ``clk_bx`` toggle flop
-lroc_cmd        1           clk_per   frame alignment, lock, decode, trigger release
+lroc_cmd        1           clk_per   frame alignment, lock, decode, chip addressing, trigger release
 lroc_cfg        1           clk_per   triplicated registers, register access, pixel access
 lroc_trig       1           clk_per   64 slots, tag bus, request queue, drain sequencing, busy
 lroc_mon        1           clk_per   counters, bunch counter, reference stamp, reload, desync,
@@ -116,7 +116,36 @@ the write side takes its first word at the next crossing edge.
 Every command output of ``lroc_cmd`` is a one-cycle pulse in phase 2 (``LROC_PHASE_CMD``) of the
 crossing in which the command takes effect. At most one trigger is released per crossing. The
 dropped-frame pulse can occur up to three times in one crossing (phases 2, 4 and 6), once for each
-dropped frame, aborted write or loss of lock, and the counter counts every cycle it is high.
+dropped frame, aborted register access or loss of lock, and the counter counts every cycle it is high.
+
+The decoder samples the bit window in phase 9, selects the frame at the locked offset in phase 0 and
+decodes it in phase 1. The chip ID field (bits 11:8) of the selected frame is compared with the voted
+chip ID in phase 0, so the decode in phase 1 reads two flags, one for a frame addressed to this chip
+or to 15 and one for a frame addressed to 15. A read request or clear is executed when the first flag
+is set. A register access keeps both flags from its first frame and steps through the states below,
+one per frame slot. Each state accepts only the data frame with its index. Any other frame ends the
+access and is counted as an abort, whatever chip the access addresses, and a register write or read
+in that slot starts a new access.
+
+============== ===================== ==================================================
+State          Expected data index   On the expected data frame
+============== ===================== ==================================================
+``WR_ADDR``    2                     Address stored, go to ``WR_DATA_HI``
+``WR_DATA_HI`` 0                     High byte stored, go to ``WR_DATA_LO``
+``WR_DATA_LO`` 1                     Write executed if addressed, back to ``WR_IDLE``
+``RD_ADDR``    2                     Read executed if addressed, back to ``WR_IDLE``
+============== ===================== ==================================================
+
+A completed write to ``LATENCY``, ``INJ_CTRL``, ``INJ_DELAY`` or ``INJ_WIDTH`` is executed only with
+the flag of ID 15. The address compare for these line registers reads the stored address, which has
+been stable for a crossing when the last data frame is decoded.
+
+The first command trigger released after a periphery reset is marked by ``m_trig_first`` beside its
+``m_trig_valid`` pulse, and ``lroc_trig`` then adopts the frame's tag with no tag check and no move of
+the event count. ``tags_checked`` rises in the ``clk_per`` cycle after that pulse (phase 3 of release
+crossing ``t + 5``) and stays set until the next periphery reset. A register read takes the status in
+phase 2, so ``STATUS`` bit 5 reads 1 from crossing ``t + 6`` on. Automatic injection triggers enter
+``lroc_trig`` directly and leave the flag alone.
 
 3.2 Column and end-of-column FIFO
 ---------------------------------
@@ -167,6 +196,13 @@ into one service stream for lane 0. Luminosity blocks from ``lroc_lumi`` join th
 third source (section 3.10). ``LUMI_CTRL`` (0x14) is the 19th voted register of ``lroc_cfg``, and
 ``lroc_mon`` answers reads of ``CNT_LUMI_EXT`` (0x2C), ``LUMI_STATUS`` (0x35) and ``LUMI_NIBBLE``
 (0x36), since every address above 0x1F is forwarded to it.
+
+The chip ID is the 20th voted register (``u_chip_id``, 4 bits). ``chip_id_i`` reaches it through a
+two-flop synchronizer in ``lroc_top``. The register has no reset value: it is written from the
+synchronizer in every cycle of ``rst_per`` and keeps the value of the last one. Its corrections are
+counted with those of the other voted registers. ``lroc_cfg`` answers reads of ``CHIP_ID`` (0x37)
+itself, and the voted value goes to the decoder's address compare and to the register blocks, which
+carry it in bits 31:28.
 
 3.6 Builder items
 -----------------
