@@ -303,8 +303,10 @@
             bit [3:0] id = target == 0 ? model.own_id : target == 1 ?
                 other_id(model.own_id) : BROADCAST_ID;
             access_frames(write, id, random_addr(), 16'($urandom), frames, count);
+            // a stray data frame could fit the slot, so the first one is of another kind
             for (int k = 0; k < slot; k++) void'(send(frames[k]));
-            for (int k = 0; k < UNLOCK_BAD; k++) void'(send(bad_frame_of($urandom_range(0, 4))));
+            for (int k = 0; k < UNLOCK_BAD; k++)
+              void'(send(bad_frame_of($urandom_range(0, k == 0 ? 3 : 4))));
 
             // good frames while unlocked do nothing
             void'(send_write(model.own_id, PLAIN_REGS[0], 16'($urandom)));
