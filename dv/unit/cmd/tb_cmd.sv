@@ -17,7 +17,6 @@ module tb_cmd;
   // One crossing is ten clk_per cycles of 10 units. Inputs change 1 unit after
   // a rising edge and outputs are sampled 4 units after it.
   localparam int PER_HALF = 5;
-  localparam int MAX_ERRORS = 20;
   localparam int PHASES = `LROC_PHASES;
 
   logic clk_per;
@@ -82,6 +81,7 @@ module tb_cmd;
   string       test_name;
   int unsigned seed;
   int          errors;
+  int          max_errors;
   int          hand_checks;
   int          now;
   int          watchdog_limit;
@@ -108,7 +108,7 @@ module tb_cmd;
   // ---------------------------------------------------------------------------
   function automatic void fail(string msg);
     errors++;
-    if (errors <= MAX_ERRORS) $display("MISMATCH [%s] crossing %0d: %s", test_name, now, msg);
+    if (errors <= max_errors) $display("MISMATCH [%s] crossing %0d: %s", test_name, now, msg);
     if (errors == 1) begin
       $display("  last frames of the model, by crossing of effect:");
       model.dump_history();
@@ -386,6 +386,12 @@ module tb_cmd;
     lock_up();
   endtask
 
+  // realigns so that the decoder's frames end at bit o of 16
+  task automatic align_to(int o);
+    realign((o + 1 - next_offset() + 32) % 16);
+    hand(model.offset == o, $sformatf("locked at offset %0d, expected %0d", model.offset, o));
+  endtask
+
   // returns as the lock is found, so that the next frame sent is the first
   // that the decoder can take
   task automatic lock_up(int limit = 200);
@@ -455,6 +461,7 @@ module tb_cmd;
     if ($value$plusargs("seed=%d", seed)) void'($urandom(seed));
     if (!$value$plusargs("crossings=%d", cycles)) cycles = 20000;
     if (!$value$plusargs("chip_id=%d", id)) id = 0;
+    if (!$value$plusargs("max_errors=%d", max_errors)) max_errors = 20;
     trace = $test$plusargs("trace");
     watchdog_limit = cycles + 20000;
     model = new();
@@ -487,6 +494,7 @@ module tb_cmd;
       "outside_data":  test_outside_data();
       "ignored_bits":  test_ignored_bits();
       "lock_loss":     test_lock_loss();
+      "unlock_resync": test_unlock_resync();
       "line_registers": test_line_registers();
       "first_trigger": test_first_trigger();
       "reset_access":  test_reset_access();

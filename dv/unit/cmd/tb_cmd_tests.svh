@@ -563,3 +563,25 @@
       if (!model.locked && $urandom_range(0, 3) == 0) sync_frames(LOCK_SYNCS);
     end
   endtask
+
+  // ---------------------------------------------------------------------------
+  // Syncs at every distance from the frame that ends the lock
+  // ---------------------------------------------------------------------------
+  // The eighth bad frame holds x zero bits and the first bits of the first sync
+  // frame, which ends x bits after it. Every such window is a bad frame.
+  task automatic test_unlock_resync();
+    start_up(4'd0, 0);
+    for (int o = 0; o < 16; o++) begin
+      for (int x = 1; x < 16; x++) begin
+        int unlocks;
+        align_to(o);
+        unlocks = model.n_unlocks;
+        repeat (UNLOCK_BAD - 1) void'(send(16'h0000));
+        shift_bits(x, 1'b0);
+        lock_up();
+        hand(model.n_unlocks == unlocks + 1 && model.offset == (o + x) % 16, $sformatf(
+             "offset %0d, syncs %0d bits later: locked at offset %0d", o, x, model.offset));
+        flush(2);
+      end
+    end
+  endtask
