@@ -65,13 +65,17 @@
     endcase
   endfunction
 
+  // parity, unknown code, empty trigger, code 0xF other than sync, stray data
   function automatic bit [15:0] bad_frame_of(int kind);
+    bit [15:0] f;
     case (kind)
       0: return f_bad_parity(encode(pick_code($urandom_range(0, 8)), 10'($urandom)));
       1: return f_unknown();
       2: return f_trigger(4'd0, 6'($urandom));
-      3: return with_parity({4'hF, 10'($urandom), 2'b00}) == SYNC ? 16'hF000 :
-             with_parity({4'hF, 10'($urandom), 2'b00});
+      3: begin
+        f = encode(`LROC_CODE_SYNC, 10'($urandom));
+        return f == SYNC ? 16'hF000 : f;
+      end
       default: return f_data(8'($urandom), 2'($urandom));
     endcase
   endfunction
@@ -145,13 +149,13 @@
       start_up(id, round == 0 ? 0 : -1);
       ids = '{id, other_id(id), BROADCAST_ID};
       foreach (ids[i]) begin
-        int done_before[bit [3:0]];
-        int skipped_before[bit [3:0]];
+        int executed0[bit [3:0]];
+        int ignored0[bit [3:0]];
         bit mine = ids[i] == id || ids[i] == BROADCAST_ID;
         bit [7:0] addr = PLAIN_REGS[$urandom_range(0, 3)];
         for (int k = 0; k < 9; k++) begin
-          done_before[pick_code(k)] = model.executed(pick_code(k));
-          skipped_before[pick_code(k)] = model.ignored(pick_code(k));
+          executed0[pick_code(k)] = model.executed(pick_code(k));
+          ignored0[pick_code(k)] = model.ignored(pick_code(k));
         end
         void'(send(f_trigger(random_pattern(), 6'($urandom))));
         void'(send(f_request(ids[i], 6'($urandom))));
@@ -167,16 +171,16 @@
         for (int k = 0; k < 9; k++) begin
           bit [3:0] code = pick_code(k);
           int want = code == `LROC_CODE_TRIGGER ? 2 : 1;
-          int got = model.executed(code) - done_before[code];
+          int got = model.executed(code) - executed0[code];
           if (code inside {`LROC_CODE_READ_REQ, `LROC_CODE_CLEAR, `LROC_CODE_REG_WRITE,
                            `LROC_CODE_REG_READ} && !mine) begin
             want = 0;
-            hand(model.ignored(code) - skipped_before[code] == 1, $sformatf(
+            hand(model.ignored(code) - ignored0[code] == 1, $sformatf(
                  "strap %0d: command %h to ID %0d ignored", id, code, ids[i]));
           end
-          if (code == `LROC_CODE_SYNC) want = got > 0 ? got : 1;
-          hand(got == want, $sformatf("strap %0d: command %h to ID %0d executed %0d times",
-                                      id, code, ids[i], got));
+          // filler syncs add to the one sent
+          hand(code == `LROC_CODE_SYNC ? got >= want : got == want, $sformatf(
+               "strap %0d: command %h to ID %0d executed %0d times", id, code, ids[i], got));
         end
       end
     end
@@ -193,6 +197,8 @@
         bit [3:0] id = random_id();
         bit [7:0] addr = random_addr();
         bit [15:0] value = 16'($urandom);
+        int bad = model.n_bad;
+        int reads = model.executed(`LROC_CODE_REG_READ) + model.ignored(`LROC_CODE_REG_READ);
         void'(send(encode(`LROC_CODE_BCR, 10'($urandom))));
         void'(send(encode(`LROC_CODE_ECR, 10'($urandom))));
         void'(send(encode(`LROC_CODE_INJECT, 10'($urandom))));
@@ -204,6 +210,8 @@
         void'(send(encode(`LROC_CODE_REG_READ, {id, 6'($urandom)})));
         void'(send(f_data(addr, INDEX_ADDR)));
         flush(2);
+        hand(model.n_bad == bad && model.executed(`LROC_CODE_REG_READ) +
+             model.ignored(`LROC_CODE_REG_READ) == reads + 1, "frames with payload noise parse");
       end
       flush();
     end
@@ -303,8 +311,9 @@
             bit [3:0] id = target == 0 ? model.own_id : target == 1 ?
                 other_id(model.own_id) : BROADCAST_ID;
             access_frames(write, id, random_addr(), 16'($urandom), frames, count);
-            // a stray data frame could fit the slot, so the first one is of another kind
             for (int k = 0; k < slot; k++) void'(send(frames[k]));
+
+            // a stray data frame could fit the slot, so the first is of another kind
             for (int k = 0; k < UNLOCK_BAD; k++)
               void'(send(bad_frame_of($urandom_range(0, k == 0 ? 3 : 4))));
 
