@@ -432,8 +432,8 @@ module tb_cmd;
   // ---------------------------------------------------------------------------
   task automatic finish_test();
     model_errors();
-    if (model.sched.size() > 0 && errors == 0)
-      $display("note: %0d crossings of expected events lie past the end", model.sched.size());
+    if (model.sched.size() > 0)
+      fail($sformatf("%0d crossings of expected events lie past the end", model.sched.size()));
     $display(
         "%s: %0d crossings, %0d hand checks, %0d frames, %0d bad, %0d aborts, %0d locks, %0d unlocks, %0d triggers (%0d first), %0d writes and %0d reads executed, %0d accesses to other chips, %0d line writes ignored, %0d pulses, %0d dropped-frame pulses",
         test_name, now, hand_checks, model.n_frames, model.n_bad, model.n_aborts, model.n_locks,
