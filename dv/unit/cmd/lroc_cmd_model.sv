@@ -143,6 +143,7 @@ package lroc_cmd_model_pkg;
     int             n_aborts;
     int             n_locks;
     int             n_unlocks;
+    int             search_from;
     int             n_triggers;
     int             n_firsts;
     int             n_exec        [bit [3:0]];
@@ -162,6 +163,7 @@ package lroc_cmd_model_pkg;
       locked = 1'b0;
       offset = 0;
       foreach (sync_run[o]) sync_run[o] = 0;
+      search_from = 0;
       bad_run = 0;
       locked_out = 1'b0;
       access = ACC_NONE;
@@ -229,8 +231,10 @@ package lroc_cmd_model_pkg;
       int x = (last - 15) / 4 + DELAY;
       bit [3:0] code = f[`LROC_FR_CODE];
 
-      // search on every offset while unlocked
+      // search on every offset while unlocked, after a loss from frames that
+      // start in a later crossing than the eighth bad frame
       if (!locked) begin
+        if ((last - 15) / 4 < search_from) return;
         if (f != SYNC) begin
           sync_run[o] = 0;
           return;
@@ -282,6 +286,7 @@ package lroc_cmd_model_pkg;
           locked = 1'b0;
           access = ACC_NONE;
           foreach (sync_run[i]) sync_run[i] = 0;
+          search_from = (last - 15) / 4 + 1;
           n_unlocks++;
           note($sformatf("%0d: lock lost", x));
         end
