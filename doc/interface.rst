@@ -958,19 +958,39 @@ A matrix reset changes no luminosity state. The crossings whose hits it keeps th
 add 0 to their bins and set the matrix-reset flag of the nibble that holds them. A readout in progress
 is not affected.
 
-``LUMI_STATUS`` gives the state of the unit. Bit 0 is set while a nibble is counted. Bit 1 is set from
-the end of a nibble until its readout is complete. Bit 2 is set while a bank is swept. After a
-periphery reset it reads 1 in crossings ``E`` to ``E + 204`` and 0 from ``E + 205`` on. After an enable
-in crossing ``W`` it reads 1 in crossings ``W + 1`` to ``W + 204``, either value in ``W + 205``, and 0
-from ``W + 206`` on. ``LUMI_NIBBLE`` holds the number of the nibble being counted, and 0 while none is
-counted.
+``LUMI_STATUS`` gives the state of the unit. Bit 0 is set while a nibble is counted, bit 1 from the
+end of a nibble until its readout is complete, and bit 2 while a bank is swept. ``LUMI_NIBBLE`` holds
+the number of the nibble being counted, and 0 while none is counted.
 
-Bits 0 and 1 of ``LUMI_STATUS``, ``LUMI_NIBBLE`` and ``CNT_LUMI_EXT`` follow a nibble's start, end or
-first extension within two crossings of the orbit start that decides it, so a read inside that window
-may see the state before or after. Bit 1 clears when the last data block is handed to lane 0, which
-is up to 19 crossings before that block leaves the lane. The rule for bit 2 after an enable holds
-also for an enable that takes effect during the sweep after a periphery reset. Register writes apply at crossings, so ``LUMI_CTRL`` never changes twice within one
-crossing.
+A register read that takes effect in crossing ``R`` returns the value of phase 2 of ``R``. The
+changes of ``LUMI_STATUS``, ``LUMI_NIBBLE`` and ``CNT_LUMI_EXT`` reach the reads as given in the
+following table, where ``h`` is the crossing of the orbit start that decides the change (section
+10.2). A read before the crossing given returns the value before the change, and a read from that
+crossing on returns the value after it.
+
+==================================================================== ===========================
+Change                                                               First read that returns it
+==================================================================== ===========================
+First nibble after an enable begins: bit 0 set                       ``R = h + 9``
+Nibble ends: bit 1 set, ``LUMI_NIBBLE`` one more                     ``R = h + 9``
+Nibble extended for the first time: ``CNT_LUMI_EXT`` one more        ``R = h + 9``
+Readout complete: bit 1 clear                                        ``R = X0``, as below
+Counting disabled in crossing ``W``: bit 0 and ``LUMI_NIBBLE`` to 0  ``R = W + 1``
+Counting enabled in crossing ``W``: bit 2 set                        ``R = W + 1``
+Sweep of that enable ends: bit 2 clear                               ``R = W + 206``
+Sweep after a periphery reset ends: bit 2 clear                      ``R = E + 205``
+==================================================================== ===========================
+
+A readout is complete when its last data block is handed over, which happens in the cycle in which
+lane 0 takes the service block held before it for sending (section 7.4). ``X0`` is the crossing in
+which that service block leaves lane 0. It is the eighth block before the last data block on lane 0
+and can be a register, monitoring or luminosity block. With ``X`` the crossing in which the last
+data block leaves, ``X0 = X - 16`` when the block's first sync-header bit is one of bits 15:0 of its
+lane word, and ``X0 = X - 17`` when it is one of bits 31:16.
+
+The rule for bit 2 after an enable holds also for an enable that takes effect during the sweep after
+a periphery reset. Register writes apply at crossings, so ``LUMI_CTRL`` never changes twice within
+one crossing.
 
 10.6 Luminosity blocks
 ----------------------
