@@ -1473,3 +1473,17 @@ is 80 minutes on two cores. Its CPU time is measured on the machine at hand, as 
 time of every build, run, proof and planted fault, and scaled to the slow machine by the reference
 runs ``ccol_random_1``, ``target_busy`` and ``target_trailer`` of release 1.1, whose CPU times on that
 machine are known. The README gives both figures.
+
+The CPU time of ``bash .ci/run`` is the user and system time of all its processes. The reference
+runs took 272 s, 748 s and 1,456 s on the slow machine, and 174 s, 406 s and 747 s on the 8-core
+machine of the README's figures, where they ran side by side from the models that ``make test`` built
+on the release 1.1 RTL. The slow machine is therefore 1.57, 1.84 and 1.95 times slower, and CPU times
+are scaled by the geometric mean of the three, 1.78.
+
+9.5 Target runs
+---------------
+
+The tree-format first-row run (``target_tree_first_row``) fills the first region row of core column 0
+in all four regions at all four offsets of a four-crossing window, 16 hit words that drain over 16
+crossings. A stress run fails with fewer than 300 losses, 100 regions with losses or 20 columns with
+losses (both columns on the two-column build), so a quiet run cannot pass.
