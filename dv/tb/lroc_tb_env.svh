@@ -443,6 +443,7 @@ class lroc_env;
         lroc_block block;
         block = rx[l].out.pop_front();
         if (keep_lane_log) lane_log[l][block.position] = {block.header, block.payload};
+        if (l == 0) model.lumi.lane0_block(block);
         merge.take(block);
       end
       if (probes.size() > 0) check_probes(l, w, n);

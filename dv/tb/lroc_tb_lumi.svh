@@ -5,18 +5,21 @@
 // -----------------------------------------------------------------------------
 // Timing figures of the specification
 // -----------------------------------------------------------------------------
-localparam int LROC_LUMI_DEPTH     = 8;      // counts of hit crossing h reach the unit in h + 8
-localparam int LROC_LUMI_FIRST     = 197;    // first nibble at an orbit start h >= W + 197
-localparam int LROC_LUMI_SWEEP     = 205;    // sweep bit clear from E + 205, and from W + 206
-localparam int LROC_LUMI_DONE      = 24;     // last block leaving in h + 24 or earlier: complete
-localparam int LROC_LUMI_NOT_DONE  = 27;     // in h + 27 or later: not complete, either between
-localparam int LROC_LUMI_LAG       = 4;      // a block leaving in X is decoded by the start of X + 4
-// Allowances where the specification gives no exact crossing
-localparam int LROC_LUMI_HANDOVER  = 19;     // last block handed over before it leaves lane 0
-localparam int LROC_LUMI_ST_BAND   = 2;      // counting, nibble and readout bits around a change
-localparam int LROC_LUMI_HDR_WAIT  = 20000;  // header that tells an either-way swap
-localparam int LROC_LUMI_BIN_MAX   = (1 << `LROC_LUMI_BIN_W) - 1;
-localparam int LROC_LUMI_ORB_MAX   = (1 << `LROC_LH_ORBITS_W) - 1;
+localparam int LROC_LUMI_DEPTH      = 8;      // counts of hit crossing h reach the unit in h + 8
+localparam int LROC_LUMI_FIRST      = 197;    // first nibble at an orbit start h >= W + 197
+localparam int LROC_LUMI_SWEEP      = 205;    // sweep bit clear from E + 205, and from W + 206
+localparam int LROC_LUMI_DONE       = 24;     // last block leaving in h + 24 or earlier: complete
+localparam int LROC_LUMI_NOT_DONE   = 27;     // in h + 27 or later: not complete, either between
+localparam int LROC_LUMI_LAG        = 4;      // a block leaving in X is decoded by the start of X + 4
+localparam int LROC_LUMI_SHOWN      = 9;      // change decided at orbit start h read from h + 9
+localparam int LROC_LUMI_SLOTS      = 8;      // lane 0 blocks from one service block to the next
+localparam int LROC_LUMI_BLOCK_BITS = 66;
+localparam int LROC_LUMI_X0_MAX     = 17;     // held block leaves 16 or 17 crossings before X
+localparam int LROC_LUMI_NEAR       = 2;      // reads counted as close to a change
+// Allowance where the specification gives no exact crossing
+localparam int LROC_LUMI_HDR_WAIT   = 20000;  // header that tells an either-way swap
+localparam int LROC_LUMI_BIN_MAX    = (1 << `LROC_LUMI_BIN_W) - 1;
+localparam int LROC_LUMI_ORB_MAX    = (1 << `LROC_LH_ORBITS_W) - 1;
 
 typedef class lroc_counter;
 
@@ -35,6 +38,7 @@ class lroc_lumi_nibble;
   int       last_block_at = -1;
   int       header_at     = -1;
   int       ended_at      = -1;
+  int       complete_at   = -1;
   bit       cut           = 1'b0;
 
   function int bin_count();
@@ -86,6 +90,39 @@ class lroc_lumi_read;
 endclass
 
 // -----------------------------------------------------------------------------
+// Register field by the first read crossing of each change
+// -----------------------------------------------------------------------------
+// Changes are added in the order the model finds them, not in time order. At
+// one crossing the change of higher rank wins, and at equal rank the later.
+class lroc_lumi_field;
+  int from[$];
+  int value[$];
+  int rank[$];
+
+  function void change(int r, int v, int order = 0);
+    from.push_back(r);
+    value.push_back(v);
+    rank.push_back(order);
+  endfunction
+
+  function int at(int n);
+    int best;
+    best = -1;
+    foreach (from[k]) begin
+      if (from[k] > n) continue;
+      if (best < 0 || from[k] > from[best] || (from[k] == from[best] && rank[k] >= rank[best]))
+        best = k;
+    end
+    return (best < 0) ? 0 : value[best];
+  endfunction
+
+  function bit changed_near(int n, int span);
+    foreach (from[k]) if (from[k] > n - span && from[k] <= n + span) return 1'b1;
+    return 1'b0;
+  endfunction
+endclass
+
+// -----------------------------------------------------------------------------
 // Model and checker
 // -----------------------------------------------------------------------------
 class lroc_lumi;
@@ -134,20 +171,29 @@ class lroc_lumi;
   int              service_blocks  = 0;
   lroc_counter     ext_counter;
 
-  // changes of LUMI_STATUS bits and LUMI_NIBBLE, each somewhere in a window
-  // of crossings of register reads
-  int              st_lo[3][$];
-  int              st_hi[3][$];
-  bit              st_value[3][$];
-  int              number_lo[$];
-  int              number_hi[$];
-  int              number_value[$];
+  // LUMI_STATUS bits 0 and 1 and LUMI_NIBBLE by read crossing, and the
+  // sweeps of bit 2 from their first read crossing up to the first clear one
+  lroc_lumi_field  counting_bit;
+  lroc_lumi_field  readout_bit;
+  lroc_lumi_field  number;
+  int              sweep_from[$];
+  int              sweep_to[$];
   lroc_lumi_read   reads[$];
+  int              reads_checked   = 0;
+  int              reads_near      = 0;
+
+  // lane 0 blocks by stream bit position, for the block held before the last
+  // data block of a readout
+  int              lane0_crossing[longint];
+  bit              lane0_service[longint];
 
   int              crossing        = 0;
 
   function new(lroc_counter ext_counter);
     this.ext_counter = ext_counter;
+    counting_bit     = new;
+    readout_bit      = new;
+    number           = new;
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -226,12 +272,12 @@ class lroc_lumi;
     ctrl_value.push_back(value & 16'h00F1);
     if (value[`LROC_LUMI_EN] && !was) begin
       sweep_until = w + LROC_LUMI_FIRST + LROC_LUMI_DEPTH;
-      status_change(`LROC_LUMI_ST_SWEEP, w + 1, w + 1, 1'b1);
-      status_change(`LROC_LUMI_ST_SWEEP, w + LROC_LUMI_SWEEP, w + LROC_LUMI_SWEEP + 1, 1'b0);
+      sweep_from.push_back(w + 1);
+      sweep_to.push_back(w + LROC_LUMI_SWEEP + 1);
     end
     if (!value[`LROC_LUMI_EN] && was) begin
-      status_change(`LROC_LUMI_ST_COUNTING, w - LROC_LUMI_ST_BAND, w + LROC_LUMI_ST_BAND, 1'b0);
-      number_change(w - LROC_LUMI_ST_BAND, w + LROC_LUMI_ST_BAND, 0);
+      counting_bit.change(w + 1, 0);
+      number.change(w + 1, 0);
     end
   endfunction
 
@@ -277,8 +323,10 @@ class lroc_lumi;
     orbit_reg   = `LROC_ORBIT_RESET;
     next_number = 0;
     stream_from = 32'h3FFF_FFFF;
-    for (int b = 0; b < 3; b++) status_change(b, n, n, 1'b0);
-    number_change(n, n, 0);
+    counting_bit.change(n, 0);
+    readout_bit.change(n, 0);
+    number.change(n, 0);
+    foreach (sweep_to[k]) if (sweep_to[k] > n) sweep_to[k] = (sweep_from[k] > n) ? sweep_from[k] : n;
   endfunction
 
   function void periphery_reset_end(int e);
@@ -287,8 +335,8 @@ class lroc_lumi;
     done_h      = e - 1;
     prev_bunch  = -1;
     sweep_until = -1;
-    status_change(`LROC_LUMI_ST_SWEEP, e, e, 1'b1);
-    status_change(`LROC_LUMI_ST_SWEEP, e + LROC_LUMI_SWEEP, e + LROC_LUMI_SWEEP, 1'b0);
+    sweep_from.push_back(e);
+    sweep_to.push_back(e + LROC_LUMI_SWEEP);
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -369,13 +417,14 @@ class lroc_lumi;
           done = readout_done(h, n, forced);
           if (done < 0) return 1'b0;
           if (done == 1) begin
+            swap_check(h);
             end_nibble(h - 1, c);
             start_nibble(h, c);
           end else begin
             if (!nib.flags[`LROC_LFLAG_EXTENDED]) begin
               nib.flags[`LROC_LFLAG_EXTENDED] = 1'b1;
               extended++;
-              ext_counter.add(c - LROC_LUMI_ST_BAND, c + LROC_LUMI_ST_BAND);
+              ext_counter.add_shown(h + LROC_LUMI_SHOWN);
             end
             nib.orbits++;
           end
@@ -413,8 +462,8 @@ class lroc_lumi;
     nib.first  = h;
     nib.orbits = 1;
     next_number = (next_number + 1) & 16'hFFFF;
-    status_change(`LROC_LUMI_ST_COUNTING, c - LROC_LUMI_ST_BAND, c + LROC_LUMI_ST_BAND, 1'b1);
-    number_change(c - LROC_LUMI_ST_BAND, c + LROC_LUMI_ST_BAND, nib.number);
+    counting_bit.change(h + LROC_LUMI_SHOWN, 1);
+    number.change(h + LROC_LUMI_SHOWN, nib.number);
     lroc_report::debug($sformatf("lumi model: nibble %0d starts at hit crossing %0d", nib.number, h));
   endfunction
 
@@ -423,7 +472,7 @@ class lroc_lumi;
     nib.ended_at = c;
     ended.push_back(nib);
     readout = ended.size() - 1;
-    status_change(`LROC_LUMI_ST_READOUT, c - LROC_LUMI_ST_BAND, c + LROC_LUMI_ST_BAND, 1'b1);
+    readout_bit.change(h + 1 + LROC_LUMI_SHOWN, 1, 1);
     lroc_report::debug($sformatf("lumi model: %s ends", nib.show()));
     nib = null;
   endfunction
@@ -458,6 +507,17 @@ class lroc_lumi;
     return (orbits == nib.orbits) ? 1 : 0;
   endfunction
 
+  // The readout bit is set again at h + 9, so a swap needs the previous
+  // readout to be complete by then.
+  function void swap_check(int h);
+    lroc_lumi_nibble prev;
+    if (readout < 0) return;
+    prev = ended[readout];
+    if (prev.cut || prev.complete_at <= h + LROC_LUMI_SHOWN) return;
+    lroc_report::error($sformatf("nibble %0d ends at the orbit start of crossing %0d, but the readout of nibble %0d completes only in crossing %0d",
+                                 nib.number, h, prev.number, prev.complete_at));
+  endfunction
+
   // orbits integrated of a received header of this nibble number, or -1
   function int header_orbits(int number);
     foreach (rcv[k])
@@ -469,6 +529,37 @@ class lroc_lumi;
   // ---------------------------------------------------------------------------
   // Received blocks
   // ---------------------------------------------------------------------------
+  function void lane0_block(lroc_block block);
+    bit [7:0] kind;
+    longint   position_seen;
+    kind = block.block_type();
+    lane0_crossing[block.position] = block.crossing;
+    lane0_service[block.position]  = !block.is_data() && kind != `LROC_BT_IDLE;
+    while (lane0_crossing.first(position_seen) &&
+           position_seen < block.position - 2 * LROC_LUMI_SLOTS * LROC_LUMI_BLOCK_BITS) begin
+      lane0_crossing.delete(position_seen);
+      lane0_service.delete(position_seen);
+    end
+  endfunction
+
+  // The last data block is handed over when lane 0 takes the service block
+  // held before it, the eighth block before it, which leaves in X - 16 or
+  // X - 17 by where the last block starts in its lane word.
+  function int handover_read(lroc_block last);
+    longint held;
+    int     x0;
+    x0     = last.crossing - ((last.position % 32 < 16) ? LROC_LUMI_X0_MAX : LROC_LUMI_X0_MAX - 1);
+    held = last.position - LROC_LUMI_SLOTS * LROC_LUMI_BLOCK_BITS;
+    if (!lane0_crossing.exists(held))
+      lroc_report::error($sformatf("no lane 0 block eight blocks before the last luminosity block at crossing %0d",
+                                   last.crossing));
+    else if (!lane0_service[held] || lane0_crossing[held] != x0)
+      lroc_report::error($sformatf("lane 0 block eight before the last luminosity block at crossing %0d is %sa service block in crossing %0d, expected one in %0d",
+                                   last.crossing, lane0_service[held] ? "" : "not ",
+                                   lane0_crossing[held], x0));
+    return x0;
+  endfunction
+
   function void receive(lroc_block block);
     service_blocks++;
     rcv.push_back(block);
@@ -508,9 +599,9 @@ class lroc_lumi;
       want.received = check_block;
       if (check_block == want.words() + 1) begin
         want.last_block_at = got.crossing;
+        want.complete_at   = handover_read(got);
         nibbles_checked++;
-        if (readout == check_nibble)
-          status_change(`LROC_LUMI_ST_READOUT, got.crossing - LROC_LUMI_HANDOVER, got.crossing, 1'b0);
+        if (readout == check_nibble) readout_bit.change(want.complete_at, 0);
         lroc_report::debug($sformatf("lumi: %s received, last block at %0d", want.show(),
                                      got.crossing));
       end
@@ -543,47 +634,49 @@ class lroc_lumi;
     foreach (reads[k])
       lroc_report::error($sformatf("luminosity register %h read in crossing %0d never checked",
                                    reads[k].address, reads[k].crossing));
-    $display("FIGURES lumi_nibbles=%0d lumi_blocks=%0d lumi_bins=%0d lumi_counts=%0d lumi_hits_counted=%0d lumi_extended=%0d lumi_either_way=%0d lumi_dropped=%0d",
+    $display("FIGURES lumi_nibbles=%0d lumi_blocks=%0d lumi_bins=%0d lumi_counts=%0d lumi_hits_counted=%0d lumi_extended=%0d lumi_either_way=%0d lumi_dropped=%0d lumi_reads=%0d lumi_reads_near_change=%0d",
              nibbles_checked, blocks_checked, bins_checked, counts_checked, hits_counted,
-             extended, either, dropped_blocks);
+             extended, either, dropped_blocks, reads_checked, reads_near);
   endfunction
 
   // ---------------------------------------------------------------------------
-  // LUMI_CTRL, CNT_LUMI_EXT, LUMI_STATUS and LUMI_NIBBLE reads
+  // CNT_LUMI_EXT, LUMI_STATUS and LUMI_NIBBLE reads
   // ---------------------------------------------------------------------------
   static function bit is_lumi_register(int address);
     return address == `LROC_REG_LUMI_STATUS || address == `LROC_REG_LUMI_NIBBLE ||
         address == `LROC_REG_CNT_LUMI_EXT;
   endfunction
 
-  function void status_change(int b, int lo, int hi, bit value);
-    st_lo[b].push_back(lo);
-    st_hi[b].push_back(hi);
-    st_value[b].push_back(value);
+  function bit sweeping(int n);
+    foreach (sweep_from[k]) if (n >= sweep_from[k] && n < sweep_to[k]) return 1'b1;
+    return 1'b0;
   endfunction
 
-  function void number_change(int lo, int hi, int value);
-    number_lo.push_back(lo);
-    number_hi.push_back(hi);
-    number_value.push_back(value);
+  function bit sweep_near(int n, int span);
+    foreach (sweep_from[k])
+      if ((sweep_from[k] > n - span && sweep_from[k] <= n + span) ||
+          (sweep_to[k] > n - span && sweep_to[k] <= n + span))
+        return 1'b1;
+    return 1'b0;
   endfunction
 
-  // value read in crossing n, and whether a change may fall on it
-  // The changes are listed in the order the model found them, which is not
-  // always their order in time, so the latest one settled by n decides.
-  function void status_bit(int b, int n, output bit value, output bit sure);
-    int latest;
-    value  = 1'b0;
-    sure   = 1'b1;
-    latest = -1000000;
-    for (int k = 0; k < st_lo[b].size(); k++) begin
-      if (st_hi[b][k] <= n && st_hi[b][k] >= latest) begin
-        value  = st_value[b][k];
-        latest = st_hi[b][k];
-      end else if (st_lo[b][k] <= n && n < st_hi[b][k]) begin
-        sure = 1'b0;
-      end
+  // An extension shown in the crossing of a counter clear may land on either
+  // side of it, and the interface does not say which.
+  function int extensions(int n, output bit at_change);
+    int lo;
+    int hi;
+    at_change = 1'b0;
+    foreach (ext_counter.possible[k]) begin
+      int shown;
+      shown = ext_counter.possible[k];
+      if (shown > n - LROC_LUMI_NEAR && shown <= n + LROC_LUMI_NEAR) at_change = 1'b1;
+      foreach (ext_counter.clears[j])
+        if (ext_counter.clears[j] == shown && shown <= n)
+          lroc_report::model_undecided($sformatf("extension and counter clear both in crossing %0d",
+                                                 ext_counter.clears[j]));
     end
+    ext_counter.range(n, lo, hi);
+    return lo;
   endfunction
 
   function void read_later(int address, int n, int data, int block_at);
@@ -597,58 +690,49 @@ class lroc_lumi;
     check_reads();
   endfunction
 
-  // checked once the stream has passed the read and its band
+  // A read is decided once the stream has passed every orbit start that can
+  // show in it or near it. A status read also waits while the last block of
+  // the readout in progress could still be handed over before it.
+  function bit decided(lroc_lumi_read r);
+    if (done_h + LROC_LUMI_SHOWN < r.crossing + LROC_LUMI_NEAR) return 1'b0;
+    if (r.address != `LROC_REG_LUMI_STATUS || !reading()) return 1'b1;
+    return r.crossing + LROC_LUMI_LAG + LROC_LUMI_X0_MAX < crossing;
+  endfunction
+
   function void check_reads();
     for (int k = 0; k < reads.size(); k++) begin
       lroc_lumi_read r;
+      int            n;
       int            value;
-      int            mask;
+      bit            at_change;
       r = reads[k];
-      if (done_h + LROC_LUMI_DEPTH < r.crossing + LROC_LUMI_ST_BAND + 1 ||
-          (reading() && r.address == `LROC_REG_LUMI_STATUS &&
-           r.crossing >= crossing - LROC_LUMI_HANDOVER - LROC_LUMI_LAG))
-        continue;
+      if (!decided(r)) continue;
       reads.delete(k);
       k--;
-      mask  = 16'hFFFF;
-      value = 0;
+      n = r.crossing;
       case (r.address)
         `LROC_REG_LUMI_STATUS: begin
-          for (int b = 0; b < 3; b++) begin
-            bit v;
-            bit sure;
-            status_bit(b, r.crossing, v, sure);
-            value[b] = v;
-            mask[b]  = sure;
-          end
+          value = 0;
+          value[`LROC_LUMI_ST_COUNTING] = counting_bit.at(n) != 0;
+          value[`LROC_LUMI_ST_READOUT]  = readout_bit.at(n) != 0;
+          value[`LROC_LUMI_ST_SWEEP]    = sweeping(n);
+          at_change = counting_bit.changed_near(n, LROC_LUMI_NEAR) ||
+              readout_bit.changed_near(n, LROC_LUMI_NEAR) || sweep_near(n, LROC_LUMI_NEAR);
         end
         `LROC_REG_LUMI_NIBBLE: begin
-          int latest;
-          latest = -1000000;
-          foreach (number_lo[j]) begin
-            if (number_hi[j] <= r.crossing && number_hi[j] >= latest) begin
-              value  = number_value[j];
-              latest = number_hi[j];
-            end else if (number_lo[j] <= r.crossing && r.crossing < number_hi[j]) begin
-              mask = 0;
-            end
-          end
+          value = number.at(n);
+          at_change = number.changed_near(n, LROC_LUMI_NEAR);
         end
-        default: begin
-          int lo;
-          int hi;
-          ext_counter.range(r.crossing, lo, hi);
-          if (r.data < lo || r.data > hi)
-            lroc_report::error($sformatf("CNT_LUMI_EXT read in crossing %0d: %0d, expected %0d..%0d",
-                                         r.crossing, r.data, lo, hi));
-          continue;
-        end
+        default: value = extensions(n, at_change);
       endcase
-      if ((r.data & mask) != (value & mask))
-        lroc_report::error($sformatf("register %h read in crossing %0d: %h, expected %h mask %h",
-                                     r.address, r.crossing, r.data, value, mask));
+      reads_checked++;
+      if (at_change) reads_near++;
+      if (r.data != value)
+        lroc_report::error($sformatf("register %h read in crossing %0d: %h, expected %h", r.address,
+                                     n, r.data, value));
       else
-        lroc_report::debug($sformatf("register %h = %h", r.address, r.data));
+        lroc_report::debug($sformatf("register %h read in crossing %0d = %h%s", r.address, n,
+                                     r.data, at_change ? ", near a change" : ""));
     end
   endfunction
 endclass

@@ -72,6 +72,12 @@ class lroc_counter;
     certain.push_back(((last < 0) ? first : last) + LROC_COUNT_DELAY);
   endfunction
 
+  // counted so that a read sees it from crossing n on
+  function void add_shown(int n);
+    possible.push_back(n);
+    certain.push_back(n);
+  endfunction
+
   // counted at most once, from a crossing on, when the test cannot tell
   function void maybe(int first);
     possible.push_back(first);

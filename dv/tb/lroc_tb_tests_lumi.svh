@@ -840,6 +840,94 @@ class lroc_test_lumi_enable extends lroc_lumi_test;
 endclass
 
 // -----------------------------------------------------------------------------
+// Reads on the crossing before and the crossing of a nibble change
+// -----------------------------------------------------------------------------
+// A read takes effect only in every fourth crossing, in step with the frames.
+// An enable with the first orbit start in W + 200 puts a read on h + 8 of
+// every orbit start h that begins or ends a nibble, the last crossing that
+// does not show the change, and one in W + 199 puts a read on h + 9, the
+// first that does. LUMI_STATUS is read there when a nibble begins, and it
+// takes turns with LUMI_NIBBLE when a nibble ends.
+class lroc_test_lumi_read_edges extends lroc_lumi_test;
+  int edge_offset = -1;
+  int first_h     = -1;
+  int probed_h    = -1;
+  int edges       = 0;
+  int edge_reads  = 0;
+
+  function new();
+    super.new("lumi_read_edges");
+    orbit   = 201;
+    nibbles = 3;
+  endfunction
+
+  function void enable_at(int n, int at);
+    int w;
+    w           = enable(n + 1, at);
+    first_h     = w + at;
+    edge_offset = (at % 4 == 0) ? LROC_LUMI_SHOWN - 1 : LROC_LUMI_SHOWN;
+    wait_until  = w + 10;
+  endfunction
+
+  // Nibbles hold 2^k orbits of a fixed length, so the next change is known
+  // well ahead of it.
+  virtual function void on_crossing(int n);
+    int h;
+    h = -1;
+    if (env.model.lumi.nib != null) h = env.model.lumi.nib.first + (orbit << k);
+    else if (env.model.lumi.armed || first_h > n) h = first_h;
+    if (edge_offset >= 0 && h > probed_h && n >= h - 60) begin
+      int order[2];
+      int first;
+      probed_h = h;
+      edges++;
+      first = (env.model.lumi.nib == null) ? 0 : edges % 2;
+      order[first]     = `LROC_REG_LUMI_STATUS;
+      order[1 - first] = `LROC_REG_LUMI_NIBBLE;
+      foreach (order[j]) begin
+        int r;
+        int slot;
+        r    = h + edge_offset + 4 * j;
+        slot = env.ctrl.first_slot_from(r - LROC_CMD_EFFECT);
+        if (env.ctrl.slot_first(slot) + LROC_CMD_EFFECT != r || !env.ctrl.slot_free(slot)) continue;
+        void'(env.read(order[j], r - LROC_CMD_EFFECT));
+        if (j == 0) edge_reads++;
+      end
+    end
+    super.on_crossing(n);
+  endfunction
+
+  virtual function void scenario(int n);
+    case (step)
+      0: begin
+        enable_at(n, LROC_LUMI_FIRST + 3);
+        step = 1;
+      end
+      1: if (nibbles_ended() >= nibbles) begin
+        wait_until  = disable_counting(n + 1) + 20;
+        edge_offset = -1;
+        first_h     = -1;
+        step = 2;
+      end
+      2: if (!reading() && !env.model.lumi.counting()) begin
+        mark = nibbles_ended();
+        enable_at(n, LROC_LUMI_FIRST + 2);
+        step = 3;
+      end
+      3: if (nibbles_ended() >= mark + nibbles) finish(n);
+      default: finish_step(n);
+    endcase
+  endfunction
+
+  virtual function void report();
+    super.report();
+    $display("FIGURE lumi_read_edges edges=%0d edge_reads=%0d reads_near_change=%0d", edges,
+             edge_reads, env.model.lumi.reads_near);
+    expect_true(edge_reads >= 2 * nibbles, "too few reads on a nibble change");
+  endfunction
+endclass
+
+// -----------------------------------------------------------------------------
 // Hits lost to a full region and to a stamp reload are counted
 // -----------------------------------------------------------------------------
 // Every 700 crossings three regions get eight hits in 22 crossings, so the
@@ -1047,6 +1135,7 @@ class lroc_tests_lumi;
       "lumi_lanes":           begin lroc_test_lumi_lanes t = new; return t; end
       "lumi_enable":          begin lroc_test_lumi_enable t = new; return t; end
       "lumi_losses":          begin lroc_test_lumi_losses t = new; return t; end
+      "lumi_read_edges":      begin lroc_test_lumi_read_edges t = new; return t; end
       "target_lumi":          begin lroc_test_target_lumi t = new; return t; end
       default: return null;
     endcase
