@@ -134,8 +134,15 @@ export split_statements split_function output_groups file_limit
 # because the top sees only the block's ports. For a top file list NAME.f, the
 # list NAME.BLOCK.f, where it exists, is added to the verilation of BLOCK alone,
 # and the block and the top are verilated again.
+#
+# Verilator's wrapper of a block evaluates it at every trigger of any logic
+# that drives one of its inputs. Where NAME.BLOCK.edges exists, the block is
+# verilated first and its wrapper rewritten (dv/tb/hier_edges.py), so that the
+# block is evaluated at the rising edge of its clock, and between edges only
+# when an input named in that file changes. The top is verilated with the
+# rewritten wrapper.
 verilate_steps() {
-  local dir=$1 top=$2 flist=$3 args block extra
+  local dir=$1 top=$2 flist=$3 args block extra edges
   shift 3
   verilator --cc --exe --main --timing --assert -O2 -j 1 --quiet --output-groups "$output_groups" \
     --output-split "$split_statements" --output-split-cfuncs "$split_function" \
@@ -146,6 +153,15 @@ verilate_steps() {
     block=${args##*/V} block=${block%__hierMkArgs.f}
     extra=${flist%.f}.$block.f
     [[ $block == "$top" || ! -f $extra ]] || echo "-f $extra" >> "$args"
+  done
+  for args in "$dir"/V*__hierMkArgs.f; do
+    block=${args##*/V} block=${block%__hierMkArgs.f}
+    edges=${flist%.f}.$block.edges
+    [[ $block != "$top" && -f $edges ]] || continue
+    rm -f "$dir/V$block/$block.sv"
+    make -C "$dir" -f "V${top}_hier.mk" -s --no-print-directory "V$block/$block.sv" || return
+    # shellcheck disable=SC2046
+    python3 dv/tb/hier_edges.py "$dir/V$block/$block.sv" $(sed 's,//.*,,' "$edges") || return
   done
   make -C "$dir" -f "V${top}_hier.mk" -s --no-print-directory hier_verilation
 }
