@@ -133,7 +133,10 @@ export split_statements split_function output_groups file_limit
 # A checker bound into a hierarchical block must be verilated with that block,
 # because the top sees only the block's ports. For a top file list NAME.f, the
 # list NAME.BLOCK.f, where it exists, is added to the verilation of BLOCK alone,
-# and the block and the top are verilated again.
+# and the block and the top are verilated again. The testbench's own sources
+# (dv/tb) are left out of a block's verilation, because Verilator keeps the
+# classes of the testbench package in every block's library, a fifth of the
+# full-matrix model's compile.
 #
 # Verilator's wrapper of a block evaluates it at every trigger of any logic
 # that drives one of its inputs. Where NAME.BLOCK.edges exists, the block is
@@ -152,7 +155,9 @@ verilate_steps() {
   for args in "$dir"/V*__hierMkArgs.f; do
     block=${args##*/V} block=${block%__hierMkArgs.f}
     extra=${flist%.f}.$block.f
-    [[ $block == "$top" || ! -f $extra ]] || echo "-f $extra" >> "$args"
+    [[ $block != "$top" ]] || continue
+    sed -i '\,^dv/tb/[^ ]*\.sv$,d' "$args"
+    [[ ! -f $extra ]] || echo "-f $extra" >> "$args"
   done
   for args in "$dir"/V*__hierMkArgs.f; do
     block=${args##*/V} block=${block%__hierMkArgs.f}
