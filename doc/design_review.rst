@@ -192,7 +192,7 @@ work. The findings are numbered on from the tree format review and listed below.
      - The bin was defined by the bunch count that a trigger for the hit would carry, which is that of crossing h + L, while the datapath binned by the count of crossing h, so the histogram was rotated by L and moved with every latency write.
      - medium
      - The bin is the bunch count of the hit crossing itself, and the interface states that a hit of crossing h read out at offset 0 carries bcnt(h + L) in its header (interface 10.1).
-     - ``top2_lumi_latency`` (two latencies, bins from the model's definition), and every ``top2_lumi_*`` test and ``target_lumi``, whose model bins by the hit crossing.
+     - ``top2_lumi_latency`` (two latencies, bins from the model's definition), and every ``top2_lumi_*`` test and ``target_trailer``, whose model bins by the hit crossing.
    * - 19
      - A BCR moves the bunch count by 2 while counts arrive D crossings late: the flag went to the nibble before the one that counted the short orbit, which counted as one of 16 orbits under an unflagged header.
      - medium

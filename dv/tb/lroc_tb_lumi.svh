@@ -36,6 +36,9 @@ class lroc_lumi_nibble;
   int       header_at     = -1;
   int       ended_at      = -1;
   bit       cut           = 1'b0;
+  // readout still running when the run ends: its blocks are compared as they
+  // come, and it need not be complete
+  bit       open_end      = 1'b0;
 
   function int bin_count();
     return top + 1;
@@ -520,7 +523,9 @@ class lroc_lumi;
   // every predicted block received, and none more
   function bit all_received();
     if (rcv.size() > 0) return 1'b0;
-    foreach (ended[k]) if (!ended[k].cut && ended[k].received < ended[k].words() + 1) return 1'b0;
+    foreach (ended[k])
+      if (!ended[k].cut && !ended[k].open_end && ended[k].received < ended[k].words() + 1)
+        return 1'b0;
     return reads.size() == 0;
   endfunction
 
@@ -529,7 +534,8 @@ class lroc_lumi;
   endfunction
 
   function bit reading();
-    return readout >= 0 && !ended[readout].cut && ended[readout].last_block_at < 0;
+    return readout >= 0 && !ended[readout].cut && !ended[readout].open_end &&
+        ended[readout].last_block_at < 0;
   endfunction
 
   function void final_check();
@@ -537,7 +543,7 @@ class lroc_lumi;
       lroc_report::error($sformatf("luminosity block %h at crossing %0d expected by no nibble",
                                    rcv[k].payload, rcv[k].crossing));
     foreach (ended[k])
-      if (!ended[k].cut && ended[k].received < ended[k].words() + 1)
+      if (!ended[k].cut && !ended[k].open_end && ended[k].received < ended[k].words() + 1)
         lroc_report::error($sformatf("%s: %0d of %0d blocks received", ended[k].show(),
                                      ended[k].received, ended[k].words() + 1));
     foreach (reads[k])

@@ -937,98 +937,6 @@ class lroc_test_lumi_losses extends lroc_lumi_test;
 endclass
 
 // -----------------------------------------------------------------------------
-// Target: full orbit, design occupancy, one lane, trailers within 80 crossings
-// -----------------------------------------------------------------------------
-// Counting runs with a full 3,564-bunch orbit and k = 4 beside 1 MHz Poisson
-// triggers with one-crossing windows. The run ends when the first nibble has
-// been read out, its 1,783 blocks on lane 0's service share. The first nibble
-// has no readout before it, so no extension is checked by the readout time:
-// it must end within the 16 orbits of the next nibble.
-class lroc_test_target_lumi extends lroc_lumi_test;
-  localparam int TARGET = 80;
-  int trailer_worst   = -1;
-  int trailer_trigger = -1;
-
-  function new();
-    super.new("target_lumi");
-    orbit   = `LROC_ORBIT_RESET;
-    nibbles = 1;
-    latency = `LROC_LATENCY_MAX;
-    budget  = 140000;
-    noise   = 0.0;
-    setup_bcr = 1'b0;
-    min_nibbles = 1;
-  endfunction
-
-  // The BCR follows the enable, so that the first nibble starts at the end
-  // of the sweep rather than up to an orbit later.
-  virtual function void scenario(int n);
-    case (step)
-      0: begin
-        int w;
-        env.sb.keep_events = 1'b1;
-        w = enable(n + 1);
-        wait_until = w + 10;
-        if (!near_orbit_start(w + LROC_LUMI_SWEEP + 10, 40))
-          wait_until = env.bcr(w + LROC_LUMI_SWEEP + 12) + 2;
-        step = 1;
-      end
-      1: if (nibbles_ended() >= nibbles) begin
-        mark = n;
-        step = 2;
-      end
-      2: if (!reading()) finish(n);
-      default: finish_step(n);
-    endcase
-  endfunction
-
-  virtual function void report();
-    int worst_frame;
-    super.report();
-    worst_frame = -1;
-    foreach (env.sb.kept_events[k]) begin
-      lroc_trigger   trig;
-      lroc_event_rec ev;
-      trig = env.sb.kept_triggers[k];
-      ev   = env.sb.kept_events[k];
-      if (ev.trailer_crossing - trig.t > trailer_worst) begin
-        trailer_worst   = ev.trailer_crossing - trig.t;
-        trailer_trigger = trig.t;
-      end
-      if (ev.trailer_crossing - trig.frame_last > worst_frame)
-        worst_frame = ev.trailer_crossing - trig.frame_last;
-    end
-    $display("FIGURE trailer_max=%0d target=%0d from_frame_max=%0d worst_trigger=%0d events=%0d hits=%0d",
-             trailer_worst, TARGET, worst_frame, trailer_trigger, env.sb.kept_events.size(),
-             env.sb.hits_checked);
-    foreach (env.model.lumi.ended[i]) begin
-      lroc_lumi_nibble nib;
-      nib = env.model.lumi.ended[i];
-      $display("FIGURE lumi_nibble number=%0d orbits=%0d bins=%0d flags=%b counts=%0d header_crossing=%0d last_block_crossing=%0d readout_crossings=%0d",
-               nib.number, nib.orbits, nib.bin_count(), nib.flags[3:0], total_counts(nib), nib.header_at,
-               nib.last_block_at, nib.last_block_at - nib.ended_at);
-      if (nib.flags[`LROC_LFLAG_EXTENDED])
-        lroc_report::error($sformatf("nibble %0d extended", nib.number));
-      // the next nibble ends 16 orbits after the swap, and needs this readout done
-      if (nib.last_block_at < 0 || nib.last_block_at - nib.ended_at >= (1 << k) * orbit)
-        lroc_report::error($sformatf("readout of nibble %0d not complete within %0d crossings",
-                                     nib.number, (1 << k) * orbit));
-    end
-    if (trailer_worst > TARGET)
-      lroc_report::error($sformatf("trailer %0d crossings after its trigger, target %0d",
-                                   trailer_worst, TARGET));
-    if (env.model.lumi.extended > 0) lroc_report::error("a nibble was extended");
-  endfunction
-
-  static function longint total_counts(lroc_lumi_nibble nib);
-    longint sum;
-    sum = 0;
-    foreach (nib.bin[b]) sum += nib.bin[b];
-    return sum;
-  endfunction
-endclass
-
-// -----------------------------------------------------------------------------
 // Registry
 // -----------------------------------------------------------------------------
 class lroc_tests_lumi;
@@ -1047,7 +955,6 @@ class lroc_tests_lumi;
       "lumi_lanes":           begin lroc_test_lumi_lanes t = new; return t; end
       "lumi_enable":          begin lroc_test_lumi_enable t = new; return t; end
       "lumi_losses":          begin lroc_test_lumi_losses t = new; return t; end
-      "target_lumi":          begin lroc_test_target_lumi t = new; return t; end
       default: return null;
     endcase
   endfunction

@@ -52,11 +52,12 @@ virtual class lroc_target_test extends lroc_test;
     return ready;
   endfunction
 
-  // Triggers at a mean gap, and the background their windows need.
-  function void poisson_triggers(int from, real mean_gap);
+  // Triggers at a mean gap, and the background their windows need, on to
+  // crossing run_to where it is given.
+  function void poisson_triggers(int from, real mean_gap, int run_to = 0);
     int t;
     t = from + latency;
-    for (int k = 0; k < triggers; k++) begin
+    for (int k = 0; k < triggers || t < run_to; k++) begin
       t += rng.exp_gap(mean_gap - 1.0);
       env.trigger(t);
       trigger_at.push_back(t);
@@ -266,15 +267,63 @@ endclass
 class lroc_test_target_trailer extends lroc_target_test;
   localparam int TARGET     = 80;
   localparam int SIZE_GUIDE = 200;
+  localparam int LUMI_K     = 4;
+
+  // luminosity counting (+LUMI), up to the header of nibble 1
+  bit lumi      = 1'b0;
+  bit lumi_done = 1'b0;
+  int orbit     = `LROC_ORBIT_RESET;
 
   function new();
     super.new("target_trailer");
     triggers = 2000;
   endfunction
 
+  // With counting on, triggers go on until nibble 1 has ended, so that the
+  // luminosity blocks of nibble 0 share lane 0 with the events throughout.
   virtual function void build();
+    int ready;
+    int run_to;
     options();
-    poisson_triggers(configure(), 40.0);
+    lumi   = $test$plusargs("LUMI");
+    ready  = configure();
+    run_to = lumi ? lumi_setup() + (2 << LUMI_K) * orbit + 400 : 0;
+    poisson_triggers(ready, 40.0, run_to);
+  endfunction
+
+  // A BCR after the sweep starts nibble 0 at once rather than up to an orbit
+  // later. Returns the BCR's crossing.
+  function int lumi_setup();
+    int w;
+    w = env.write(`LROC_REG_LUMI_CTRL, (LUMI_K << 4) | 1, env.command_ready(env.first_e));
+    return env.bcr(w + LROC_LUMI_SWEEP + 12);
+  endfunction
+
+  // The run is held open until the header of nibble 1 has been compared.
+  // Nibble 1's readout then runs past the end of the run.
+  virtual function void on_crossing(int n);
+    if (lumi && !lumi_done) begin
+      lroc_lumi model;
+      model = env.model.lumi;
+      if (model.ended.size() >= 2 && model.ended[1].header_at >= 0) begin
+        model.ended[1].open_end = 1'b1;
+        lumi_done = 1'b1;
+      end else begin
+        env.note(n + 1);
+      end
+    end
+    super.on_crossing(n);
+  endfunction
+
+  virtual function void end_reads(int from);
+    int list[$];
+    super.end_reads(from);
+    if (!lumi) return;
+    list = '{`LROC_REG_LUMI_STATUS, `LROC_REG_LUMI_NIBBLE, `LROC_REG_CNT_LUMI_EXT,
+             `LROC_REG_LUMI_CTRL, `LROC_REG_CNT_BCERR, `LROC_REG_CNT_MARKERR, `LROC_REG_ID,
+             `LROC_REG_STATUS};
+    from = env.last_action + 20;
+    foreach (list[k]) from = env.read(list[k], from) + 15;
   endfunction
 
   virtual function void report();
@@ -331,6 +380,43 @@ class lroc_test_target_trailer extends lroc_target_test;
              region_losses_model(), env.sb.hits_checked);
     if (losses != 0 || region_losses_model() != 0)
       lroc_report::error("hits lost at design occupancy");
+    if (lumi) report_lumi();
+  endfunction
+
+  // Nibble 0 compared bin by bin, its readout done before the swap, and
+  // nibble 1's header after that swap
+  function void report_lumi();
+    lroc_lumi model;
+    model = env.model.lumi;
+    foreach (model.ended[i]) begin
+      lroc_lumi_nibble nib;
+      longint          counts;
+      nib    = model.ended[i];
+      counts = 0;
+      foreach (nib.bin[b]) counts += nib.bin[b];
+      $display("FIGURE lumi_nibble number=%0d orbits=%0d bins=%0d flags=%b counts=%0d header_crossing=%0d last_block_crossing=%0d readout_crossings=%0d",
+               nib.number, nib.orbits, nib.bin_count(), nib.flags[3:0], counts, nib.header_at,
+               nib.last_block_at, nib.last_block_at - nib.ended_at);
+      if (nib.flags[`LROC_LFLAG_EXTENDED])
+        lroc_report::error($sformatf("nibble %0d extended", nib.number));
+    end
+    $display("FIGURE lumi nibbles_compared=%0d blocks=%0d bins=%0d counted_hits=%0d extended=%0d events=%0d",
+             model.nibbles_checked, model.blocks_checked, model.bins_checked,
+             model.hits_counted, model.extended, env.sb.events_checked);
+    if (model.ended.size() < 2 || model.ended[1].header_at < 0) begin
+      lroc_report::error("no header of nibble 1 received");
+      return;
+    end
+    if (model.nibbles_checked < 1 || model.ended[0].last_block_at < 0)
+      lroc_report::error("nibble 0 not read out");
+    else if (model.ended[0].last_block_at - model.ended[0].ended_at >= (1 << LUMI_K) * orbit)
+      lroc_report::error($sformatf("readout of nibble 0 not complete within %0d crossings",
+                                   (1 << LUMI_K) * orbit));
+    if (model.ended[0].bin_count() != orbit)
+      lroc_report::error($sformatf("nibble 0 has %0d bins", model.ended[0].bin_count()));
+    if (model.ended[1].number != 1 || model.ended[1].orbits != (1 << LUMI_K))
+      lroc_report::error($sformatf("second header is for %s", model.ended[1].show()));
+    if (model.extended > 0) lroc_report::error("a nibble was extended");
   endfunction
 endclass
 
