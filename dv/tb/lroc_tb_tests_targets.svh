@@ -166,11 +166,14 @@ endclass
 // -----------------------------------------------------------------------------
 // First block within 16 crossings of the trigger or read-request frame
 // -----------------------------------------------------------------------------
-// Triggers are 100 to 160 crossings apart, so the lane is idle for each event.
-// In request mode each trigger is requested 1 to 30 crossings after its own
-// crossing, some while the window is still open.
+// Triggers are 60 to 90 crossings apart, 80 to 110 in request mode, so the
+// lane is idle for each event, which the report checks. In request mode each
+// trigger is requested 1 to 30 crossings after its own crossing, some while
+// the window is still open.
 class lroc_test_target_first extends lroc_target_test;
   localparam int TARGET = 16;
+  int gap_min = 60;
+  int gap_max = 90;
   int request_last[int];
 
   function new(string name = "target_first_block");
@@ -181,10 +184,14 @@ class lroc_test_target_first extends lroc_target_test;
     int h;
     int t;
     options();
+    if (request_mode) begin
+      gap_min = lroc_env::max2(gap_min, 80);
+      gap_max = lroc_env::max2(gap_max, 110);
+    end
     h = configure();
     t = h + latency;
     for (int k = 0; k < triggers; k++) begin
-      t += rng.range(100, 160);
+      t += rng.range(gap_min, gap_max);
       env.trigger(t);
       trigger_at.push_back(t);
     end
@@ -249,6 +256,8 @@ class lroc_test_target_first_row extends lroc_test_target_first;
     super.new("target_first_row");
     window   = 4;
     triggers = 20;
+    gap_min  = 100;
+    gap_max  = 160;
   endfunction
 
   virtual function void build();
