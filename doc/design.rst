@@ -1383,8 +1383,11 @@ and its stamp and register upsets reach into the regions through hierarchical na
 checkers of ``dv/tb/tb_chip.f`` are bound in its top, and the core column's checker, listed in
 ``dv/tb/tb_chip.lroc_ccol.f``, is bound inside the block, which the runner verilates with that list.
 A checker bound into the block from the top's list sees only the block's generated wrapper, whose
-ports do not include the column's internal nets. The simulator compiles each of its tests for
-itself, because its random start state needs a compile per run.
+ports do not include the column's internal nets. The testbench's own sources are left out of the
+block's verilation, because Verilator keeps the classes of the testbench package in the block's
+library even though the block never uses them. Without them the full-matrix model's compile took
+238 s of CPU time instead of 343 s. The simulator compiles each of its tests for itself, because its
+random start state needs a compile per run.
 
 The three models that hold whole core columns (the core column bench, the two-column model and the
 full-matrix model) are verilated with the gate, DFG and table optimizations off, so that the regions
@@ -1449,6 +1452,43 @@ orbit, gave the testbench's classes about 1% of the time in both, the sensor and
 included, so their per-hit work is not worth cutting. The regions took 28% and 31%, the column's
 own code 23% and 19%, the block's trigger evaluation 16% and 15%, and the port copies across the
 block's wrapper 11% and 10%. Both profiles were taken with the table optimization still on.
+
+The wrapper that Verilator generates for the block hands its inputs over and evaluates it from an
+``always_comb`` over every input, so the top still evaluated each block at every trigger of the
+logic that drives those inputs, whether or not a value changed: 20 input updates per crossing (the
+periphery's ``clk_per`` registers and the falling-edge writer) and both ``clk_bx`` edges. The runner
+now rewrites the wrapper in the build folder (``dv/tb/hier_edges.py``, for the inputs listed in
+``dv/tb/tb_chip.lroc_ccol.edges``). The block's inputs are handed over just before each rising
+``clk_bx`` edge, which is then evaluated, and between edges the block is evaluated only when
+``inj_pulse`` changes, the one input with a path to an output (``inj_o``) through no flop. The
+hand-over also lowers the block's clock, so the falling edge needs no evaluation of its own. Every
+other input reaches only ``clk_bx`` flops, so the block samples the same values at every edge. The
+rewrite fails the build if the block has any trigger other than the rising ``clk_bx`` edge.
+
+Counted with probes on the wrapper's functions over ``top_smoke`` (414 crossings), each block was
+evaluated 2 times per crossing instead of 22, its scheduler's NBA step ran 3 times instead of 23,
+and the region logic ran once per crossing as before. The remaining time is mostly that region
+logic, which the evaluation count cannot reduce further. Each pair of runs below was measured side by
+side on the loaded 8-core machine, and both runs of a pair gave the same ``FIGURE`` lines.
+
+=========================================== ============ ===========
+Run                                         Before (s)   After (s)
+=========================================== ============ ===========
+``top_smoke``, 414 crossings                1.89         1.23
+``top_single_hits``, 3,621 crossings        19.1         12.8
+``top_random_traffic``, 6,474 crossings     36.5         22.6
+=========================================== ============ ===========
+
+The eight first-block runs spent most of their time between their 40 triggers. Of the 6,538
+crossings of ``target_first_block_auto1``, 5,200 lay in the gaps of 100 to 160 crossings between
+triggers, 500 in the latency before the first trigger and about 800 in the counter reads and the quiet
+end, and the model's construction took under 0.1 s. The gaps are now 60 to 90 crossings, 80 to 110
+in request mode, and the report still requires the lane to be idle before each event. The run took
+12.6 s of CPU time instead of 31.5 s over 4,438 crossings, with both changes.
+
+``target_trailer`` counts luminosity with the full orbit and k = 4, and its triggers go on until
+nibble 1 has ended, so the run takes 115,790 crossings. It took 365 s of CPU time, where the trailer
+run alone took 411 s over 81,433 crossings before both changes.
 
 9.3 Scheduling and memory
 -------------------------
