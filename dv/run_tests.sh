@@ -174,11 +174,41 @@ verilate_steps() {
 # Every compiler process runs under a CPU-time limit of its own, and its times
 # go to objects.txt. The code that runs once (the Slow files) is compiled at
 # -O0, unless the build column sets OPT_SLOW.
+#
+# Verilator's run-time library is compiled into every model, and most builds
+# compile it with the same command. Its objects are kept in runtime_cache by a
+# hash of the command and the Verilator version. The first build to need them
+# compiles them under a lock, and the others wait for it and copy them.
+runtime_cache=$(mkdir -p "$build/sim/runtime" && cd "$build/sim/runtime" && pwd)
+export runtime_cache
+
+runtime_objects() {
+  local dir=$1 top=$2 wrap=$3 name key
+  shift 3
+  for name in $(awk '/^VM_GLOBAL_(FAST|SLOW) \+=/ {take = 1; next}
+                     take && /^ / {print $1; next} {take = 0}' "$dir/V${top}_classes.mk"); do
+    key=$( (verilator --version
+      make -C "$dir" -f "V${top}.mk" -n -B --no-print-directory OPT_SLOW=-O0 "$@" "$name.o") |
+      md5sum | cut -c1-16)
+    (
+      flock 9
+      if [[ ! -f $runtime_cache/$key.o ]]; then
+        make -C "$dir" -f "V${top}.mk" -s --no-print-directory OPT_SLOW=-O0 OBJCACHE="$wrap" \
+          "$@" "$name.o" || exit
+        cp "$dir/$name.o" "$runtime_cache/$key.o.new"
+        mv "$runtime_cache/$key.o.new" "$runtime_cache/$key.o"
+      fi
+    ) 9> "$runtime_cache/$key.lock" || return
+    cp "$runtime_cache/$key.o" "$dir/$name.o"
+  done
+}
+
 compile_steps() {
   local dir=$1 top=$2 jobs=$3 files
   shift 3
   files=$(cd "$dir" && pwd)/objects.txt
   local wrap="ulimit -c 0; ulimit -t $file_limit; /usr/bin/time -a -o $files -f '%e %U %S %C'"
+  runtime_objects "$dir" "$top" "$wrap" "$@" || return
   if [[ -f $dir/V${top}_hier.mk ]]; then
     make -C "$dir" -f "V${top}_hier.mk" -s --no-print-directory -j "$jobs" \
       OPT_SLOW=-O0 OBJCACHE="$wrap" "$@" hier_build
@@ -187,7 +217,7 @@ compile_steps() {
       OPT_SLOW=-O0 OBJCACHE="$wrap" "$@"
   fi
 }
-export -f verilate_steps compile_steps
+export -f verilate_steps compile_steps runtime_objects
 
 # Wall and CPU seconds of each compiled file (object or header), from
 # objects.txt, longest first
