@@ -1426,10 +1426,18 @@ statements, and joins the files into 32 groups, whatever the number of slots. Ea
 about a minute at most, and the groups save the header parsing of hundreds of small files, which
 took the two-column model's compile from 907 s to 461 s of CPU time. The run-time code is compiled at
 the build's ``OPT_FAST`` (``-O1`` for the two-column model, whose runs take about ten times as long
-at ``-O0``), and the code that runs once at ``-O0``. Each compiler process has a limit of 300 s of CPU
-time (``FILE_TIMEOUT``), and the verilation and the compile each have 1,800 s of CPU time
-(``BUILD_TIMEOUT``), so waiting for slots or other load is not counted. Wall time is stopped only at
-twice the limit, against a hang. A build stopped by a limit fails all its tests. The runner writes
+at ``-O0``), and the code that runs once at ``-O0``. The monitoring and event builder benches,
+whose runs are short, are compiled at ``-O0`` throughout. This took the monitoring build from 106 s
+to 42 s of CPU time and its five runs from 2 s to 5 s, the event builder's two builds from 79 s and
+89 s to 35 s and 32 s and their 32 runs from 13 s to 37 s. A unit bench with long random runs stays
+at the default level, because its runs took three to four times as long at ``-O0``
+(``trig_random_auto_2`` 66 s instead of 19 s, the 17 luminosity unit runs 223 s instead of 102 s). Verilator's run-time library, 13 to 18 s of compile
+in every model, is compiled once for all builds that compile it with the same command. The runner
+keeps its objects by a hash of that command and the Verilator version, and the first build to need
+them compiles them under a lock while the others wait and copy them. Each compiler process has a
+limit of 300 s of CPU time (``FILE_TIMEOUT``), and the verilation and the compile each have 1,800 s
+of CPU time (``BUILD_TIMEOUT``), so waiting for slots or other load is not counted. Wall time is
+stopped only at twice the limit, against a hang. A build stopped by a limit fails all its tests. The runner writes
 each compiled file's times to ``objects.txt`` in the build folder.
 
 9.2 Full-matrix runs
