@@ -1477,7 +1477,9 @@ Counted with probes on the wrapper's functions over ``top_smoke`` (414 crossings
 evaluated 2 times per crossing instead of 22, its scheduler's NBA step ran 3 times instead of 23,
 and the region logic ran once per crossing as before. The remaining time is mostly that region
 logic, which the evaluation count cannot reduce further. Each pair of runs below was measured side by
-side on the loaded 8-core machine, and both runs of a pair gave the same ``FIGURE`` lines.
+side or one after the other on the shared 8-core machine, and both runs of a pair gave the same
+``FIGURE`` lines. CPU times on that machine rose by up to half under heavy load, so only the runs of
+a pair compare.
 
 =========================================== ============ ===========
 Run                                         Before (s)   After (s)
@@ -1485,6 +1487,9 @@ Run                                         Before (s)   After (s)
 ``top_smoke``, 414 crossings                1.89         1.23
 ``top_single_hits``, 3,621 crossings        19.1         12.8
 ``top_random_traffic``, 6,474 crossings     36.5         22.6
+``target_overflow``, 22,029 crossings       76.4         51.5
+``target_busy``, 41,810 crossings           152.3        99.1
+``target_tree_trailer``, 80,291 crossings   277.7        193.1
 =========================================== ============ ===========
 
 The eight first-block runs spent most of their time between their 40 triggers. Of the 6,538
