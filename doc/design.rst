@@ -1419,8 +1419,11 @@ and its stamp and register upsets reach into the regions through hierarchical na
 checkers of ``dv/tb/tb_chip.f`` are bound in its top, and the core column's checker, listed in
 ``dv/tb/tb_chip.lroc_ccol.f``, is bound inside the block, which the runner verilates with that list.
 A checker bound into the block from the top's list sees only the block's generated wrapper, whose
-ports do not include the column's internal nets. The simulator compiles each of its tests for
-itself, because its random start state needs a compile per run.
+ports do not include the column's internal nets. The testbench's own sources are left out of the
+block's verilation, because Verilator keeps the classes of the testbench package in the block's
+library even though the block never uses them. Without them the full-matrix model's compile took
+238 s of CPU time instead of 343 s. The simulator compiles each of its tests for itself, because its
+random start state needs a compile per run.
 
 The three models that hold whole core columns (the core column bench, the two-column model and the
 full-matrix model) are verilated with the gate, DFG and table optimizations off, so that the regions
@@ -1459,10 +1462,18 @@ statements, and joins the files into 32 groups, whatever the number of slots. Ea
 about a minute at most, and the groups save the header parsing of hundreds of small files, which
 took the two-column model's compile from 907 s to 461 s of CPU time. The run-time code is compiled at
 the build's ``OPT_FAST`` (``-O1`` for the two-column model, whose runs take about ten times as long
-at ``-O0``), and the code that runs once at ``-O0``. Each compiler process has a limit of 300 s of CPU
-time (``FILE_TIMEOUT``), and the verilation and the compile each have 1,800 s of CPU time
-(``BUILD_TIMEOUT``), so waiting for slots or other load is not counted. Wall time is stopped only at
-twice the limit, against a hang. A build stopped by a limit fails all its tests. The runner writes
+at ``-O0``), and the code that runs once at ``-O0``. The monitoring and event builder benches,
+whose runs are short, are compiled at ``-O0`` throughout. This took the monitoring build from 106 s
+to 42 s of CPU time and its five runs from 2 s to 5 s, the event builder's two builds from 79 s and
+89 s to 35 s and 32 s and their 32 runs from 13 s to 37 s. A unit bench with long random runs stays
+at the default level, because its runs took three to four times as long at ``-O0``
+(``trig_random_auto_2`` 66 s instead of 19 s, the 17 luminosity unit runs 223 s instead of 102 s). Verilator's run-time library, 13 to 18 s of compile
+in every model, is compiled once for all builds that compile it with the same command. The runner
+keeps its objects by a hash of that command and the Verilator version, and the first build to need
+them compiles them under a lock while the others wait and copy them. Each compiler process has a
+limit of 300 s of CPU time (``FILE_TIMEOUT``), and the verilation and the compile each have 1,800 s
+of CPU time (``BUILD_TIMEOUT``), so waiting for slots or other load is not counted. Wall time is
+stopped only at twice the limit, against a hang. A build stopped by a limit fails all its tests. The runner writes
 each compiled file's times to ``objects.txt`` in the build folder.
 
 9.2 Full-matrix runs
@@ -1485,6 +1496,48 @@ orbit, gave the testbench's classes about 1% of the time in both, the sensor and
 included, so their per-hit work is not worth cutting. The regions took 28% and 31%, the column's
 own code 23% and 19%, the block's trigger evaluation 16% and 15%, and the port copies across the
 block's wrapper 11% and 10%. Both profiles were taken with the table optimization still on.
+
+The wrapper that Verilator generates for the block hands its inputs over and evaluates it from an
+``always_comb`` over every input, so the top still evaluated each block at every trigger of the
+logic that drives those inputs, whether or not a value changed: 20 input updates per crossing (the
+periphery's ``clk_per`` registers and the falling-edge writer) and both ``clk_bx`` edges. The runner
+now rewrites the wrapper in the build folder (``dv/tb/hier_edges.py``, for the inputs listed in
+``dv/tb/tb_chip.lroc_ccol.edges``). The block's inputs are handed over just before each rising
+``clk_bx`` edge, which is then evaluated, and between edges the block is evaluated only when
+``inj_pulse`` changes, the one input with a path to an output (``inj_o``) through no flop. The
+hand-over also lowers the block's clock, so the falling edge needs no evaluation of its own. Every
+other input reaches only ``clk_bx`` flops, so the block samples the same values at every edge. The
+rewrite fails the build if the block has any trigger other than the rising ``clk_bx`` edge.
+
+Counted with probes on the wrapper's functions over ``top_smoke`` (414 crossings), each block was
+evaluated 2 times per crossing instead of 22, its scheduler's NBA step ran 3 times instead of 23,
+and the region logic ran once per crossing as before. The remaining time is mostly that region
+logic, which the evaluation count cannot reduce further. Each pair of runs below was measured side by
+side or one after the other on the shared 8-core machine, and both runs of a pair gave the same
+``FIGURE`` lines. CPU times on that machine rose by up to half under heavy load, so only the runs of
+a pair compare.
+
+=========================================== ============ ===========
+Run                                         Before (s)   After (s)
+=========================================== ============ ===========
+``top_smoke``, 414 crossings                1.89         1.23
+``top_single_hits``, 3,621 crossings        19.1         12.8
+``top_random_traffic``, 6,474 crossings     36.5         22.6
+``target_overflow``, 22,029 crossings       76.4         51.5
+``target_busy``, 41,810 crossings           152.3        99.1
+``target_tree_trailer``, 80,291 crossings   277.7        193.1
+=========================================== ============ ===========
+
+The eight first-block runs spent most of their time between their 40 triggers. Of the 6,538
+crossings of ``target_first_block_auto1``, 5,200 lay in the gaps of 100 to 160 crossings between
+triggers, 500 in the latency before the first trigger and about 800 in the counter reads and the quiet
+end, and the model's construction took under 0.1 s. The gaps are now 60 to 90 crossings, 80 to 110
+in request mode, and the report still requires the lane to be idle before each event. The run took
+12.6 s of CPU time instead of 31.5 s over 4,438 crossings, with both changes.
+
+``target_trailer`` counts luminosity with the full orbit and k = 4, and its triggers go on until
+nibble 1 has ended, so the run takes 115,790 crossings. It took 365 s of CPU time, where the trailer
+run alone took 411 s over 81,433 crossings before both changes.
 
 9.3 Scheduling and memory
 -------------------------
