@@ -33,6 +33,17 @@ class lroc_frame;
     return make(`LROC_CODE_DATA, {value, 2'(index)});
   endfunction
 
+  // first frame of a register access, read request and clear
+  static function bit [15:0] addressed(bit [3:0] code, int chip, int tag = 0);
+    return make(code, {4'(chip), 6'(tag)});
+  endfunction
+
+  // Line registers are written only by writes addressed to every chip
+  static function bit line_register(int address);
+    return address == `LROC_REG_LATENCY || address == `LROC_REG_INJ_CTRL ||
+        address == `LROC_REG_INJ_DELAY || address == `LROC_REG_INJ_WIDTH;
+  endfunction
+
   static function string name(bit [3:0] code);
     case (code)
       4'h1: return "trigger";
@@ -62,8 +73,12 @@ class lroc_slot;
   bit        raw        = 1'b0;
   bit [15:0] raw_frame;
   int        write_part = -1;
+  int        read_part  = -1;
+  int        access     = -1;
+  int        chip       = -1;
   int        reg_addr   = -1;
   int        reg_data   = 0;
+  bit        foreign    = 1'b0;
   bit [15:0] corrupt    = 0;
 endclass
 
@@ -88,6 +103,7 @@ class lroc_sent_frame;
   lroc_sent_trigger triggers[$];
   int               write_addr = -1;
   int               write_data = 0;
+  int               write_chip = -1;
 endclass
 
 // -----------------------------------------------------------------------------
@@ -118,6 +134,23 @@ class lroc_controller;
   // automatic injection triggers the controller counts (section 5.11)
   int               inj_expected[$];
   lroc_sent_trigger inj_sent[$];
+
+  // chip addressing (section 4.5)
+  int               own_id        = 0;
+  lroc_rng          rng;
+
+  // Commands addressed to other chips, put into free slots at foreign_rate
+  // per thousand. None go out before quiet_until, so that they never delay
+  // the four syncs of a lock. other_ids lists the IDs of further chips of
+  // the line, which they avoid.
+  int               foreign_rate  = 0;
+  int               quiet_until   = 0;
+  bit        [15:0] other_ids     = 0;
+  int               foreign_sent[string];
+
+  function new(int unsigned seed = 1);
+    rng = new(seed ^ 32'h5EED_C7A1);
+  endfunction
 
   function void reset_counts();
     inj_expected.delete();
@@ -179,6 +212,7 @@ class lroc_controller;
       return -1;
     end
     position = t - slot_first(slot);
+    if (plan.exists(slot) && plan[slot].foreign) displace_foreign(slot);
     if (plan.exists(slot)) begin
       item = plan[slot];
       if (item.code != `LROC_CODE_TRIGGER || item.raw) begin
@@ -234,29 +268,172 @@ class lroc_controller;
     return slot_first(item.index);
   endfunction
 
-  // Register write in three consecutive slots. Returns F of the last data frame.
-  function int reg_write(int addr, int data, int from);
-    int slot;
-    slot = find_free(from, 3);
-    for (int k = 0; k < 3; k++) begin
+  // ---------------------------------------------------------------------------
+  // Addressed commands (sections 4.3 and 4.5)
+  // ---------------------------------------------------------------------------
+  // The default target is the own ID or 15 at random, and 15 for a line
+  // register.
+  function int target(int chip, int address = -1);
+    if (chip >= 0) return chip & 15;
+    if (address >= 0 && lroc_frame::line_register(address)) return 15;
+    return rng.chance(1, 2) ? own_id : 15;
+  endfunction
+
+  // whether this chip executes a command addressed to chip
+  function bit executes(int chip, int address = -1);
+    if (chip != own_id && chip != 15) return 1'b0;
+    return address < 0 || !lroc_frame::line_register(address) || chip == 15;
+  endfunction
+
+  // ID frame and data frames of an access from a slot on
+  function void plan_access(int slot, bit [3:0] code, int address, int data, int chip,
+                            bit foreign = 1'b0);
+    int parts;
+    parts = (code == `LROC_CODE_REG_WRITE) ? 4 : 2;
+    for (int k = 0; k < parts; k++) begin
       lroc_slot item;
-      item            = new;
-      item.index      = slot + k;
-      item.write_part = k;
-      item.reg_addr   = addr;
-      item.reg_data   = data;
+      item          = new;
+      item.index    = slot + k;
+      item.access   = slot;
+      item.chip     = chip;
+      item.reg_addr = address;
+      item.reg_data = data;
+      item.foreign  = foreign;
+      if (code == `LROC_CODE_REG_WRITE) item.write_part = k;
+      else item.read_part = k;
       case (k)
-        0:       begin item.code = `LROC_CODE_REG_WRITE; item.payload = {8'(addr), 2'b00}; end
-        1:       begin item.code = `LROC_CODE_DATA; item.payload = {8'(data >> 8), 2'd0}; end
+        0:       begin item.code = code; item.payload = {4'(chip), 6'd0}; end
+        1:       begin item.code = `LROC_CODE_DATA; item.payload = {8'(address), 2'd2}; end
+        2:       begin item.code = `LROC_CODE_DATA; item.payload = {8'(data >> 8), 2'd0}; end
         default: begin item.code = `LROC_CODE_DATA; item.payload = {8'(data), 2'd1}; end
       endcase
       plan[slot+k] = item;
     end
-    return slot_first(slot + 2);
   endfunction
 
-  function int reg_read(int addr, int from);
-    return command(`LROC_CODE_REG_READ, {8'(addr), 2'b00}, from);
+  // Register write in four consecutive slots. Returns F of the last data frame.
+  function int reg_write(int addr, int data, int from, int chip = -1);
+    int slot;
+    chip = target(chip, addr);
+    slot = find_free(from, 4);
+    plan_access(slot, `LROC_CODE_REG_WRITE, addr, data, chip);
+    return slot_first(slot + 3);
+  endfunction
+
+  // Register read in two consecutive slots. Returns F of the address frame.
+  function int reg_read(int addr, int from, int chip = -1);
+    int slot;
+    chip = target(chip);
+    slot = find_free(from, 2);
+    plan_access(slot, `LROC_CODE_REG_READ, addr, 0, chip);
+    return slot_first(slot + 1);
+  endfunction
+
+  function int read_request(int tag, int from, int chip = -1);
+    return command(`LROC_CODE_READ_REQ, {4'(target(chip)), 6'(tag)}, from);
+  endfunction
+
+  function int clear(int from, int chip = -1);
+    return command(`LROC_CODE_CLEAR, {4'(target(chip)), 6'd0}, from);
+  endfunction
+
+  // A planned frame that a trigger needs displaces a foreign access. When
+  // the access has begun, its ID frame is already out and the trigger
+  // aborts it (section 4.4), which the model counts.
+  function void displace_foreign(int slot);
+    int first;
+    first = plan[slot].access;
+    if (!plan.exists(first))
+      lroc_report::info($sformatf("trigger frame at crossing %0d aborts a foreign access",
+                                  slot_first(slot)));
+    for (int k = first; k < first + 4; k++)
+      if (plan.exists(k) && plan[k].foreign && plan[k].access == first) plan.delete(k);
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Foreign commands
+  // ---------------------------------------------------------------------------
+  // An ID other than the own one, 15 and those of other_ids, or -1
+  function int foreign_id();
+    int ids[$];
+    for (int id = 0; id < 15; id++) if (id != own_id && !other_ids[id]) ids.push_back(id);
+    if (ids.size() == 0) return -1;
+    return ids[rng.below(ids.size())];
+  endfunction
+
+  // Read requests, clears, reads and writes addressed to another chip, and
+  // line-register writes addressed to one chip, the own one included. No
+  // chip of the line executes any of them.
+  function void maybe_foreign(int slot);
+    int kind;
+    int chip;
+    int address;
+    int registers[$];
+    if (foreign_rate <= 0 || slot_first(slot) < quiet_until) return;
+    if (!rng.chance(foreign_rate, 1000)) return;
+    chip = foreign_id();
+    if (chip < 0) return;
+    kind = rng.below(5);
+    case (kind)
+      0: begin
+        plan_single(slot, `LROC_CODE_READ_REQ, {4'(chip), 6'(rng.below(64))});
+        count_foreign("read_request");
+      end
+      1: begin
+        plan_single(slot, `LROC_CODE_CLEAR, {4'(chip), 6'd0});
+        count_foreign("clear");
+      end
+      2: begin
+        if (!slot_free(slot + 1)) return;
+        address = rng.chance(1, 4) ? rng.range(8'h40, 8'h5F) : rng.range(8'h00, 8'h37);
+        plan_access(slot, `LROC_CODE_REG_READ, address, 0, chip, 1'b1);
+        count_foreign("reg_read");
+      end
+      3: begin
+        for (int k = 1; k < 4; k++) if (!slot_free(slot + k)) return;
+        registers = '{`LROC_REG_WINDOW, `LROC_REG_MODE, `LROC_REG_TIMEOUT, `LROC_REG_HIT_CAP,
+                      `LROC_REG_PACK_HOLD, `LROC_REG_LANES, `LROC_REG_COLMASK_LO,
+                      `LROC_REG_COLMASK_HI, `LROC_REG_ORBIT, `LROC_REG_MON_INTERVAL,
+                      `LROC_REG_DSY_INTERVAL, `LROC_REG_PIX_ADDR, `LROC_REG_PIX_DATA,
+                      `LROC_REG_PIX_CMD, `LROC_REG_LUMI_CTRL, `LROC_REG_CNT_CLEAR,
+                      `LROC_REG_LATENCY, `LROC_REG_INJ_CTRL};
+        address = registers[rng.below(registers.size())];
+        plan_access(slot, `LROC_CODE_REG_WRITE, address, rng.below(65536), chip, 1'b1);
+        count_foreign("reg_write");
+      end
+      default: begin
+        for (int k = 1; k < 4; k++) if (!slot_free(slot + k)) return;
+        registers = '{`LROC_REG_LATENCY, `LROC_REG_INJ_CTRL, `LROC_REG_INJ_DELAY,
+                      `LROC_REG_INJ_WIDTH};
+        address = registers[rng.below(registers.size())];
+        if (own_id != 15 && rng.chance(1, 2)) chip = own_id;
+        plan_access(slot, `LROC_CODE_REG_WRITE, address, rng.below(65536), chip, 1'b1);
+        count_foreign("line_write");
+      end
+    endcase
+  endfunction
+
+  function void plan_single(int slot, bit [3:0] code, bit [9:0] payload);
+    lroc_slot item;
+    item         = new;
+    item.index   = slot;
+    item.access  = slot;
+    item.code    = code;
+    item.payload = payload;
+    item.chip    = payload[9:6];
+    item.foreign = 1'b1;
+    plan[slot]   = item;
+  endfunction
+
+  function void count_foreign(string kind);
+    foreign_sent[kind] = foreign_sent.exists(kind) ? foreign_sent[kind] + 1 : 1;
+  endfunction
+
+  function int foreign_total();
+    int total;
+    total = 0;
+    foreach (foreign_sent[kind]) total += foreign_sent[kind];
+    return total;
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -366,6 +543,7 @@ class lroc_controller;
   function void finalize(int slot, int crossing, ref lroc_sent_frame sent[$]);
     lroc_slot       item;
     lroc_sent_frame record;
+    if (!plan.exists(slot)) maybe_foreign(slot);
     if (!plan.exists(slot)) return;
     item = plan[slot];
     if (item.code == `LROC_CODE_TRIGGER && !item.raw) begin
@@ -420,7 +598,9 @@ class lroc_controller;
     if (!item.raw && item.write_part >= 0) begin
       record.write_addr = item.reg_addr;
       record.write_data = item.reg_data;
-      if (item.write_part == 2 && item.reg_addr == `LROC_REG_ORBIT) orbit = item.reg_data & 12'hFFF;
+      record.write_chip = item.chip;
+      if (item.write_part == 3 && item.reg_addr == `LROC_REG_ORBIT && executes(item.chip))
+        orbit = item.reg_data & 12'hFFF;
     end
     sent.push_back(record);
   endfunction
@@ -438,6 +618,7 @@ class lroc_frame_event;
   string     kind;
   int        address = -1;
   int        data    = 0;
+  int        chip    = -1;
 endclass
 
 class lroc_frame_monitor;
@@ -449,10 +630,15 @@ class lroc_frame_monitor;
   int               phase       = 0;
   int               bad_run     = 0;
   int               dropped     = 0;
-  int               write_state = 0;
-  int               write_addr  = 0;
-  int               write_high  = 0;
   int               fresh_bits  = 0;
+
+  // register access in progress (sections 4.3 and 4.4): its code, the data
+  // frames taken so far, and its fields
+  bit        [ 3:0] access_code = 0;
+  int               access_step = 0;
+  int               access_chip = 0;
+  int               access_addr = 0;
+  int               access_high = 0;
   lroc_frame_event  events[$];
 
   function void restart();
@@ -460,7 +646,7 @@ class lroc_frame_monitor;
     sync_run    = 0;
     last_sync   = -100;
     bad_run     = 0;
-    write_state = 0;
+    access_code = 0;
     shift       = 0;
     fresh_bits  = 0;
   endfunction
@@ -489,21 +675,26 @@ class lroc_frame_monitor;
     end
   endfunction
 
+  // Data frames of a write carry index 2, 0 and 1, that of a read index 2.
+  function int expected_index();
+    return (access_step == 0) ? 2 : access_step - 1;
+  endfunction
+
   function void frame_end(int crossing, bit [15:0] frame, longint end_bit);
-    bit              good;
-    lroc_frame_event ev;
-    int              first;
+    bit good;
+    int first;
     first = int'((end_bit - 16) / 4);
     good  = lroc_frame::parity_ok(frame) && lroc_frame::code_known(frame[15:12]);
     if (good && frame[15:12] == `LROC_CODE_TRIGGER && frame[11:8] == 0) good = 1'b0;
     if (good && frame[15:12] == `LROC_CODE_SYNC && frame != `LROC_SYNC_FRAME) good = 1'b0;
     if (good && frame[15:12] == `LROC_CODE_DATA) begin
-      if (write_state == 0 || frame[3:2] != 2'(write_state - 1)) good = 1'b0;
+      if (access_code == 0 || frame[3:2] != 2'(expected_index())) good = 1'b0;
     end
-    if (write_state != 0 && !(good && frame[15:12] == `LROC_CODE_DATA)) begin
+    if (access_code != 0 && !(good && frame[15:12] == `LROC_CODE_DATA)) begin
       dropped++;
-      write_state = 0;
-      add(first, frame, "write_aborted");
+      access_code = 0;
+      add(first, frame, "access_aborted");
+      events[$].chip = access_chip;
     end
     if (!good) begin
       dropped++;
@@ -519,24 +710,37 @@ class lroc_frame_monitor;
     bad_run = 0;
     case (frame[15:12])
       `LROC_CODE_SYNC: ;
-      `LROC_CODE_REG_WRITE: begin
-        write_state = 1;
-        write_addr  = frame[11:4];
+      `LROC_CODE_REG_WRITE, `LROC_CODE_REG_READ: begin
+        access_code = frame[15:12];
+        access_step = 0;
+        access_chip = frame[11:8];
       end
       `LROC_CODE_DATA: begin
-        if (write_state == 2) begin
-          write_state = 0;
+        case (access_step)
+          0:       access_addr = frame[11:4];
+          1:       access_high = frame[11:4];
+          default: ;
+        endcase
+        access_step++;
+        if (access_code == `LROC_CODE_REG_READ) begin
+          access_code = 0;
+          add(first, frame, "reg_read");
+          events[$].address = access_addr;
+          events[$].chip    = access_chip;
+          events[$].last    = int'((end_bit - 1) / 4);
+        end else if (access_step == 3) begin
+          access_code = 0;
           add(first, frame, "write_done");
-          events[$].address = write_addr;
-          events[$].data    = {write_high[7:0], frame[11:4]};
-        end else begin
-          write_state = 2;
-          write_high  = frame[11:4];
+          events[$].address = access_addr;
+          events[$].data    = {access_high[7:0], frame[11:4]};
+          events[$].chip    = access_chip;
         end
       end
       default: begin
         add(first, frame, lroc_frame::name(frame[15:12]));
         events[$].last = int'((end_bit - 1) / 4);
+        if (frame[15:12] == `LROC_CODE_READ_REQ || frame[15:12] == `LROC_CODE_CLEAR)
+          events[$].chip = frame[11:8];
       end
     endcase
   endfunction

@@ -36,6 +36,18 @@ class lroc_env;
   bit                rst_per_n;
   bit                rst_bx_n;
 
+  // chip ID taken at the last periphery reset, and the one on the pins
+  int                chip_id;
+  int                chip_id_pins;
+
+  // Shared command line. A follower takes the command bits and sent frames
+  // of each crossing from its leader, which steps first. On a shared line a
+  // periphery reset leaves the controller's counts alone.
+  lroc_env           leader       = null;
+  bit                shared_line  = 1'b0;
+  lroc_sent_frame    sent_now[$];
+  lroc_sent_trigger  inj_now[$];
+
   // resets
   lroc_reset_plan    resets[$];
   int                per_low_from = 0;
@@ -72,12 +84,19 @@ class lroc_env;
   bit        [ 65:0] lane_log[4][longint];
   bit                keep_lane_log    = 1'b0;
 
-  function new(int n_col, int unsigned seed);
+  function new(int n_col, int unsigned seed, int chip_id = -1);
     this.n_col = n_col;
-    ctrl       = new;
-    monitor    = new;
-    sensor     = new(n_col, seed);
-    model      = new(n_col);
+    if (chip_id < 0 && !$value$plusargs("CHIP_ID=%d", chip_id)) chip_id = seed % 16;
+    this.chip_id       = chip_id & 15;
+    chip_id_pins       = this.chip_id;
+    ctrl               = new(seed);
+    ctrl.own_id        = this.chip_id;
+    ctrl.quiet_until   = LROC_NEVER;
+    monitor            = new;
+    sensor             = new(n_col, seed);
+    model              = new(n_col);
+    model.chip_id      = this.chip_id;
+    model.chip_id_pins = this.chip_id;
     merge      = new;
     parser     = new;
     sb         = new(model);
@@ -102,19 +121,48 @@ class lroc_env;
     if (crossing > last_action) last_action = crossing;
   endfunction
 
-  // register write from a crossing on; returns the crossing it takes effect
-  function int write(int address, int data, int from);
+  // Register write from a crossing on, addressed to chip (-1 the controller's
+  // choice). Returns the crossing it takes effect.
+  function int write(int address, int data, int from, int chip = -1);
     int effect;
-    effect = ctrl.reg_write(address, data, from) + LROC_CMD_EFFECT;
+    effect = ctrl.reg_write(address, data, from, chip) + LROC_CMD_EFFECT;
     note(effect);
     return effect;
   endfunction
 
-  function int read(int address, int from);
+  function int read(int address, int from, int chip = -1);
     int effect;
-    effect = ctrl.reg_read(address, from) + LROC_CMD_EFFECT;
+    effect = ctrl.reg_read(address, from, chip) + LROC_CMD_EFFECT;
     note(effect);
     return effect;
+  endfunction
+
+  function int request(int tag, int from, int chip = -1);
+    int effect;
+    effect = ctrl.read_request(tag, from, chip) + LROC_CMD_EFFECT;
+    note(effect);
+    return effect;
+  endfunction
+
+  function int clear(int from, int chip = -1);
+    int effect;
+    effect = ctrl.clear(from, chip) + LROC_CMD_EFFECT;
+    note(effect);
+    return effect;
+  endfunction
+
+  // Chip ID on the pins, taken by the chip at the end of the next periphery
+  // reset (section 4.5)
+  function void strap(int id);
+    chip_id_pins       = id & 15;
+    model.chip_id_pins = chip_id_pins;
+  endfunction
+
+  // No foreign command goes out before the decoder can lock after a reset,
+  // on this chip's line and on the leader's.
+  function void hold_foreign(int earliest);
+    if (ctrl.quiet_until < earliest) ctrl.quiet_until = earliest;
+    if (leader != null && leader.ctrl.quiet_until < earliest) leader.ctrl.quiet_until = earliest;
   endfunction
 
   function int bcr(int from);
@@ -259,9 +307,15 @@ class lroc_env;
       end
       model.corrections_modelled = 1'b1;
       model.cnt[`LROC_REG_CNT_CORRECT].add(n);
-      if (upset.copies == 3 || upset.copies == 5 || upset.copies == 6)
+      if (upset.copies != 3 && upset.copies != 5 && upset.copies != 6) continue;
+      if (upset.address == `LROC_REG_CHIP_ID) begin
+        model.chip_id = (model.chip_id ^ upset.mask) & lroc_model::voted_mask(upset.address);
+        chip_id       = model.chip_id;
+        ctrl.own_id   = chip_id;
+      end else begin
         model.regs[upset.address] = (model.regs[upset.address] ^ upset.mask) &
-            lroc_model::reg_mask(upset.address);
+            lroc_model::voted_mask(upset.address);
+      end
     end
   endfunction
 
@@ -269,7 +323,6 @@ class lroc_env;
   // Crossing start: pins for the crossing, model step
   // ---------------------------------------------------------------------------
   function void begin_crossing(int n);
-    lroc_sent_frame sent[$];
     crossing               = n;
     lroc_report::crossing  = n;
     short_per              = 1'b0;
@@ -285,6 +338,8 @@ class lroc_env;
       model.matrix_reset_end(4);
       per_low = 1'b0;
       bx_low  = 1'b0;
+      ctrl.quiet_until = 0;
+      hold_foreign(command_ready(4) + 16);
     end
     foreach (resets[k]) begin
       if (resets[k].assert_at == n) begin
@@ -293,7 +348,8 @@ class lroc_env;
           per_low   = 1'b1;
           model.periphery_reset(n);
           sb.vanished_at = n;
-          ctrl.reset_counts();
+          if (!shared_line) ctrl.reset_counts();
+          hold_foreign(resets[k].release_at + 2 + 100);
           monitor.restart();
           per_low_from = n;
           foreach (rx[l]) rx[l] = new(l);
@@ -318,6 +374,9 @@ class lroc_env;
         if (resets[k].periphery) begin
           per_low = 1'b0;
           model.periphery_reset_end(n);
+          chip_id     = model.chip_id;
+          ctrl.own_id = chip_id;
+          hold_foreign(command_ready(n) + 16);
         end else begin
           bx_low = 1'b0;
           model.matrix_reset_end(n);
@@ -325,14 +384,19 @@ class lroc_env;
       end
     end
 
-    // command bits
-    cmd_bits = ctrl.emit(n, sent);
-    foreach (sent[k]) model.frame_started(sent[k]);
-    while (ctrl.inj_sent.size() > 0) begin
-      lroc_sent_trigger counted;
-      counted = ctrl.inj_sent.pop_front();
-      model.inj_counted[counted.t] = counted;
+    // command bits, from the leader on a shared line
+    sent_now.delete();
+    inj_now.delete();
+    if (leader != null) begin
+      cmd_bits = leader.cmd_bits;
+      foreach (leader.sent_now[k]) sent_now.push_back(leader.sent_now[k]);
+      foreach (leader.inj_now[k]) inj_now.push_back(leader.inj_now[k]);
+    end else begin
+      cmd_bits = ctrl.emit(n, sent_now);
+      while (ctrl.inj_sent.size() > 0) inj_now.push_back(ctrl.inj_sent.pop_front());
     end
+    foreach (sent_now[k]) model.frame_started(sent_now[k]);
+    foreach (inj_now[k]) model.inj_counted[inj_now[k].t] = inj_now[k];
     if (!per_low) begin
       int events_before;
       events_before = monitor.events.size();

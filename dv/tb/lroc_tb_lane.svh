@@ -231,6 +231,7 @@ class lroc_service_block;
   int        bunch;
   int        crossing;
   int        lane;
+  int        chip;
 endclass
 
 class lroc_block_list;
@@ -295,7 +296,8 @@ class lroc_lane_merge;
           if (block.block_type() == `LROC_BT_REGISTER) begin
             service.address = block.payload[55:48];
             service.data    = block.payload[47:32];
-            if (block.payload[31:0] != 0) lroc_report::error("register block low bits not zero");
+            service.chip    = block.payload[31:28];
+            if (block.payload[27:0] != 0) lroc_report::error("register block low bits not zero");
           end else begin
             service.status  = block.payload[55:40];
             service.bunch   = block.payload[39:28];

@@ -178,6 +178,8 @@ class lroc_trigger;
   int               marker_at    = -1;
   bit               no_timeout   = 1'b0;
   bit               cleared      = 1'b0;
+  // event count of the chip's own after a rejoin, until the next ECR
+  bit               own_count    = 1'b0;
 endclass
 
 // -----------------------------------------------------------------------------
@@ -190,6 +192,7 @@ class lroc_reg_expect;
   int mask;
   int crossing;
   bit may_drop;
+  int chip;
 endclass
 
 // -----------------------------------------------------------------------------
@@ -293,6 +296,14 @@ class lroc_model;
   int                orbit_written   = 1'b1;
   bit                bunch_error     = 1'b0;
   bit                lost_pending    = 1'b0;
+
+  // chip ID (section 4.5) and the rejoin after a periphery reset (section
+  // 4.6). The ID on the pins is taken at the end of each periphery reset.
+  int                chip_id         = 0;
+  int                chip_id_pins    = 0;
+  bit                tags_checked    = 1'b0;
+  int                tags_checked_from = LROC_NEVER;
+  bit                counts_apart    = 1'b0;
 
   // resets
   int                stamps_valid    = 0;
@@ -442,6 +453,19 @@ class lroc_model;
     endcase
   endfunction
 
+  // bits held in the three copies of a voted register
+  static function int voted_mask(int address);
+    if (address == `LROC_REG_CHIP_ID) return 16'h000F;
+    return reg_mask(address);
+  endfunction
+
+  // A chip executes an access, read request or clear addressed to its own ID
+  // or to 15, and a line-register write only when addressed to 15.
+  function bit executes(int chip, int address = -1);
+    if (chip != chip_id && chip != 15) return 1'b0;
+    return address < 0 || !lroc_frame::line_register(address) || chip == 15;
+  endfunction
+
   function int latency();
     return regs[`LROC_REG_LATENCY];
   endfunction
@@ -507,7 +531,7 @@ class lroc_model;
       lroc_frame_event list[$];
       list = effects[h+1];
       foreach (list[k]) begin
-        if (list[k].kind != "write_done") continue;
+        if (list[k].kind != "write_done" || !executes(list[k].chip, list[k].address)) continue;
         if (list[k].address == `LROC_REG_COLMASK_LO) lo = list[k].data;
         if (list[k].address == `LROC_REG_COLMASK_HI) hi = list[k].data;
       end
@@ -626,7 +650,7 @@ class lroc_model;
       end
       return;
     end
-    if (ev.kind == "bad" || ev.kind == "write_aborted" || ev.kind == "unlock") begin
+    if (ev.kind == "bad" || ev.kind == "access_aborted" || ev.kind == "unlock") begin
       cnt[`LROC_REG_CNT_FRAMES].add(ev.first + 4);
       return;
     end
@@ -663,7 +687,10 @@ class lroc_model;
       inj_release_at.delete(n);
       inj_trigger.frame_tag = tag_counter;
       inj_triggers++;
-      if (inj_counted.exists(inj_trigger.t)) inj_trigger.sent = inj_counted[inj_trigger.t];
+      // before the first command trigger after a periphery reset the chip
+      // counts on from its own tag, which the controller need not share
+      if (inj_counted.exists(inj_trigger.t) && tags_checked)
+        inj_trigger.sent = inj_counted[inj_trigger.t];
       release_trigger(n, inj_trigger);
     end
 
@@ -715,8 +742,8 @@ class lroc_model;
 
   function void execute(int n, lroc_frame_event ev);
     case (ev.kind)
-      "write_done": write_register(n, ev.address, ev.data);
-      "reg_read":   read_register(n, ev.frame[11:4]);
+      "write_done": if (executes(ev.chip, ev.address)) write_register(n, ev.address, ev.data);
+      "reg_read":   if (executes(ev.chip)) read_register(n, ev.address);
       "bcr": begin
         int previous;
         previous = bunch(n - LROC_CMD_EFFECT);
@@ -733,8 +760,8 @@ class lroc_model;
         ecr_pending = 1'b1;
         ecr_at      = n;
       end
-      "read_request": read_request(n, ev.frame[7:2], ev.last);
-      "clear":        clear(n);
+      "read_request": if (executes(ev.chip)) read_request(n, ev.frame[7:2], ev.last);
+      "clear":        if (executes(ev.chip)) clear(n);
       "injection":    injection(n);
       default:        ;
     endcase
@@ -787,6 +814,7 @@ class lroc_model;
     r.address  = address;
     r.crossing = n;
     r.may_drop = read_may_drop.exists(n);
+    r.chip     = chip_id;
     r.mask     = 16'hFFFF;
     r.lo       = 0;
     r.hi       = 0;
@@ -818,6 +846,9 @@ class lroc_model;
     end else if (address == `LROC_REG_NEXT_TAG) begin
       r.lo = tag_counter;
       r.hi = tag_counter;
+    end else if (address == `LROC_REG_CHIP_ID) begin
+      r.lo = chip_id;
+      r.hi = chip_id;
     end
     // checked by the luminosity model once its stream has passed the read
     if (lroc_lumi::is_lumi_register(address)) r.mask = 0;
@@ -840,13 +871,22 @@ class lroc_model;
     if (ecr_pending && n >= ecr_at) begin
       event_counter = 0;
       ecr_pending   = 1'b0;
+      counts_apart  = 1'b0;
     end
 
-    // tag check
-    trig.tag   = trig.frame_tag;
-    d          = mod_pos(trig.frame_tag - tag_counter, 64);
+    // tag check, except for the first command trigger after a periphery
+    // reset, which takes its frame's tag and the current event count
+    trig.tag = trig.frame_tag;
+    d        = mod_pos(trig.frame_tag - tag_counter, 64);
     if (d >= 32) d -= 64;
-    trig.evcnt = event_counter + d;
+    if (!trig.injection && !tags_checked) begin
+      d                 = 0;
+      tags_checked      = 1'b1;
+      tags_checked_from = n + 1;
+      if (trig.sent != null && 32'(trig.sent.evcnt) != 32'(event_counter)) counts_apart = 1'b1;
+    end
+    trig.own_count = counts_apart;
+    trig.evcnt     = event_counter + d;
     if (d != 0) begin
       trig.hflags[`LROC_HFLAG_TAG_ERR] = 1'b1;
       cnt[`LROC_REG_CNT_TAGERR].add(n);
@@ -973,7 +1013,8 @@ class lroc_model;
   // status where the model knows it
   function void status_expect(int n, output int value, output int mask);
     value = orbit_written ? 16'h0009 : 16'h0019;
-    mask  = 16'h001D;
+    mask  = 16'h003D;
+    value[`LROC_ST_TAGS_CHECKED] = n >= tags_checked_from;
     case (desync_status(n))
       1:       value[`LROC_ST_DESYNC] = 1'b1;
       2:       mask[`LROC_ST_DESYNC] = 1'b0;
@@ -1526,6 +1567,9 @@ class lroc_model;
     tag_counter   = 0;
     event_counter = 0;
     ecr_pending   = 1'b0;
+    tags_checked  = 1'b0;
+    counts_apart  = 1'b0;
+    tags_checked_from = LROC_NEVER;
     bcr_crossing  = -1;
     orbit_written = 1'b1;
     bunch_error   = 1'b0;
@@ -1562,6 +1606,7 @@ class lroc_model;
 
   function void periphery_reset_end(int e);
     in_per_reset  = 1'b0;
+    chip_id       = chip_id_pins;
     stamps_valid  = e;
     bcr_crossing  = e;
     orbit_written = 1'b1;

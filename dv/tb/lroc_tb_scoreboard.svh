@@ -116,7 +116,7 @@ class lroc_scoreboard;
 
     // controller's own counts (section 5.3: later triggers agree with the controller)
     if (trig.sent != null) begin
-      if (got.evcnt != (trig.sent.evcnt & 16'hFFFF))
+      if (!trig.own_count && got.evcnt != (trig.sent.evcnt & 16'hFFFF))
         field(who, "event count against the controller", got.evcnt, trig.sent.evcnt & 16'hFFFF);
       if (got.tag != trig.sent.tag_sent)
         field(who, "tag against the controller", got.tag, trig.sent.tag_sent);
@@ -483,6 +483,9 @@ class lroc_scoreboard;
                                    r.address));
       return;
     end
+    if (block.chip != r.chip)
+      lroc_report::error($sformatf("register block of the read of %h in crossing %0d carries chip ID %0d, expected %0d",
+                                   r.address, r.crossing, block.chip, r.chip));
     if ((block.data & r.mask) < (r.lo & r.mask) || (block.data & r.mask) > (r.hi & r.mask))
       lroc_report::error($sformatf("register %h read in crossing %0d: %h, expected %h..%h mask %h",
                                    r.address, r.crossing, block.data, r.lo, r.hi, r.mask));

@@ -38,8 +38,10 @@ class lroc_test_selftest extends lroc_test;
     expect_eq("trigger 1000 tag 5", lroc_frame::trigger(4'b1000, 5), 16'h1817);
     expect_eq("trigger 1111 tag 63", lroc_frame::trigger(4'b1111, 63), 16'h1FFD);
     expect_eq("read request tag 17", lroc_frame::make(4'h2, 10'd17), 16'h2045);
-    expect_eq("register write 0x01", lroc_frame::make(4'h6, 10'h01 << 2), 16'h6012);
+    expect_eq("read request chip 5 tag 17", lroc_frame::addressed(4'h2, 5, 17), 16'h2545);
+    expect_eq("register write chip 9", lroc_frame::addressed(4'h6, 9), 16'h6903);
     expect_eq("data 0x90 index 1", lroc_frame::data(8'h90, 1), 16'hA906);
+    expect_eq("address 0x37 index 2", lroc_frame::data(8'h37, 2), 16'hA37B);
     expect_eq("bcr", lroc_frame::make(4'h4, 0), 16'h4001);
     expect_eq("sync parity", lroc_frame::parity_ok(16'hF69A), 1);
     expect_eq("bad parity", lroc_frame::parity_ok(16'hF69B), 0);
@@ -64,14 +66,17 @@ class lroc_test_selftest extends lroc_test;
     void'(ctrl.reg_read(8'h31, ready));
     void'(ctrl.command(`LROC_CODE_BCR, 0, ready));
     void'(ctrl.trigger_frame(4'b1111, ready + 20));
-    void'(ctrl.command(`LROC_CODE_READ_REQ, 10'd9, ready + 20));
+    void'(ctrl.read_request(9, ready + 20, 5));
     for (int n = 0; n < ready + 80; n++) begin
       bit [3:0] bits;
       bits = ctrl.emit(n, sent);
       monitor.push(n, bits);
     end
-    foreach (sent[k]) if (sent[k].plan.write_part != 1 && sent[k].plan.write_part != 0)
-      expected.push_back(sent[k]);
+    // an access is decoded at its last data frame
+    foreach (sent[k])
+      if (sent[k].plan.write_part < 0 && sent[k].plan.read_part < 0 ||
+          sent[k].plan.write_part == 3 || sent[k].plan.read_part == 1)
+        expected.push_back(sent[k]);
     expect_eq($sformatf("offset %0d frames decoded", offset), monitor.events.size(),
               expected.size());
     expect_eq($sformatf("offset %0d frames sent", offset), expected.size(), 6);
@@ -82,6 +87,10 @@ class lroc_test_selftest extends lroc_test;
       if (monitor.events[k].kind == "write_done") begin
         expect_eq("write address", monitor.events[k].address, 8'h05);
         expect_eq("write data", monitor.events[k].data, 16'h0123);
+        expect_eq("write chip ID", monitor.events[k].chip, expected[k].plan.chip);
+      end else if (monitor.events[k].kind == "reg_read") begin
+        expect_eq("read address", monitor.events[k].address, 8'h31);
+        expect_eq("read chip ID", monitor.events[k].chip, expected[k].plan.chip);
       end else begin
         expect_eq($sformatf("offset %0d frame %0d", offset, k), monitor.events[k].frame,
                   expected[k].frame);

@@ -28,6 +28,13 @@ virtual class lroc_test;
     return env.n_col;
   endfunction
 
+  // Commands addressed to other chips in the free frame slots of a random
+  // test, per thousand slots, +FOREIGN=N to change the rate
+  function void foreign_traffic(int rate = 30);
+    void'($value$plusargs("FOREIGN=%d", rate));
+    env.ctrl.foreign_rate = rate;
+  endfunction
+
   // hit of one pixel and the trigger that selects it
   function void hit_trigger(int col, int row, int h, int width = 3);
     env.hit(col, row, h, width);
@@ -58,7 +65,11 @@ virtual class lroc_test;
         quiet_since = n;
         phase       = 2;
       end
-      default: if (n >= quiet_since + quiet_length) return 1'b1;
+      default: if (n >= quiet_since + quiet_length) begin
+        if (env.ctrl.foreign_total() > 0)
+          lroc_report::info($sformatf("%0d commands addressed to other chips", env.ctrl.foreign_total()));
+        return 1'b1;
+      end
     endcase
     return 1'b0;
   endfunction
@@ -585,6 +596,7 @@ class lroc_test_random extends lroc_test;
     h       = env.setup(latency);
     rng     = new(env.sensor.rng.next());
     void'($value$plusargs("TRIGGERS=%d", triggers));
+    foreign_traffic();
     last_hit = h + 40 * triggers;
     env.sensor.background(h, last_hit, 1.0e-4, 2.0e-6);
     env.note(last_hit + 20);

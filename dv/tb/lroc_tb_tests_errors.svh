@@ -475,7 +475,7 @@ class lroc_test_clear extends lroc_error_test;
 
     // clears at random, and some aimed at a timeout in request mode
     if (n == next_clear - 8 && n < clears_until) begin
-      f = env.ctrl.command(`LROC_CODE_CLEAR, 0, next_clear);
+      f = env.ctrl.clear(next_clear);
       next_clear = f + rng.range(30, 90);
     end
     if (request && n > clears_from && n < clears_until) begin
@@ -492,7 +492,7 @@ class lroc_test_clear extends lroc_error_test;
           f = drop_at + 1 - LROC_CMD_EFFECT;
           if (f > n + 2 && env.ctrl.slot_free(env.ctrl.first_slot_from(f)) &&
               env.ctrl.slot_first(env.ctrl.first_slot_from(f)) == f) begin
-            void'(env.ctrl.command(`LROC_CODE_CLEAR, 0, f));
+            void'(env.ctrl.clear(f));
             handled[trig.id] = 1'b1;
           end
           continue;
@@ -507,9 +507,9 @@ class lroc_test_clear extends lroc_error_test;
             if (next == null || next == trig || next.queued || !companion.exists(next.t)) continue;
             if (next.state != `LROC_SLOT_TAGGED && next.state != `LROC_SLOT_PENDING) continue;
             f = env.ctrl.slot_first(env.ctrl.find_free(n + 1, 3));
-            f = env.ctrl.command(`LROC_CODE_READ_REQ, tag, f);
-            f = env.ctrl.command(`LROC_CODE_READ_REQ, other, f + 1);
-            f = env.ctrl.command(`LROC_CODE_CLEAR, 0, f + 1);
+            f = env.ctrl.read_request(tag, f);
+            f = env.ctrl.read_request(other, f + 1);
+            f = env.ctrl.clear(f + 1);
             env.note(f + 20);
             lroc_report::debug($sformatf("clear at %0d after requests for tags %0d and %0d", f, tag,
                                          other));
@@ -529,7 +529,7 @@ class lroc_test_clear extends lroc_error_test;
         trig = env.model.slots[tag];
         if (trig == null || trig.state != `LROC_SLOT_READING || trig.drain_start <= effect + 1)
           continue;
-        void'(env.ctrl.command(`LROC_CODE_CLEAR, 0, n + 1));
+        void'(env.ctrl.clear(n + 1));
         break;
       end
     end
@@ -546,7 +546,7 @@ class lroc_test_clear extends lroc_error_test;
             companion.exists(trig.t))
           continue;
         if (trig.state != `LROC_SLOT_PENDING && trig.state != `LROC_SLOT_TAGGED) continue;
-        if (asked < 3) void'(env.command(`LROC_CODE_READ_REQ, tag, n + 1));
+        if (asked < 3) void'(env.request(tag, n + 1));
         asked++;
       end
     end
@@ -593,7 +593,7 @@ class lroc_test_flags_counters extends lroc_error_test;
     f = env.ctrl.raw_frame(lroc_frame::make(4'h8, 10'h055), f + 8);
     f = env.ctrl.raw_frame(lroc_frame::data(8'h12, 0), f + 8);
     f = env.ctrl.raw_frame(lroc_frame::trigger(4'b0000, 3), f + 8);
-    f = env.command(`LROC_CODE_REG_WRITE, {8'(`LROC_REG_PACK_HOLD), 2'b00}, f + 8);
+    f = env.command(`LROC_CODE_REG_WRITE, {4'(env.ctrl.target(-1)), 6'd0}, f + 8);
     void'(env.read(`LROC_REG_CNT_FRAMES, f + 20));
     h = f + 40;
 
@@ -631,8 +631,8 @@ class lroc_test_flags_counters extends lroc_error_test;
     t = d + 10 + latency;
     hit_trigger(9, 20, t - latency, 2);
     hit_trigger(10, 22, t + 8 - latency, 2);
-    void'(env.command(`LROC_CODE_READ_REQ, 12, t + 9));
-    void'(env.command(`LROC_CODE_READ_REQ, 63, t + 16));
+    void'(env.request(12, t + 9));
+    void'(env.request(63, t + 16));
     d = env.write(`LROC_REG_MODE, 0, t + 80);
 
     // matrix reset with events in the table: the trailer flag

@@ -61,6 +61,7 @@ virtual class lroc_lumi_test extends lroc_injection_test;
     int ready;
     options();
     env.sb.check_targets = 1'b0;
+    foreign_traffic();
     ready = configure(from);
     hits_on      = 1'b0;
     hits_from    = ready;

@@ -48,7 +48,7 @@ virtual class lroc_readout_test extends lroc_test;
 
   // read request in the first free frame from a crossing; returns its effect
   function int request(int tag, int from);
-    return env.command(`LROC_CODE_READ_REQ, {4'b0000, 6'(tag)}, from);
+    return env.request(tag, from);
   endfunction
 
   // read request taking effect in exactly crossing r
@@ -875,6 +875,7 @@ class lroc_test_readout_random extends lroc_readout_test;
     void'($value$plusargs("PHASES=%d", phases));
     void'($value$plusargs("EARLY=%d", early));
     h          = env.setup(latency);
+    foreign_traffic();
     d          = env.write(`LROC_REG_TIMEOUT, TIMEOUT, h);
     from       = d + 10;
     first_mode = rng.below(2);

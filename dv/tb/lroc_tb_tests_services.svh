@@ -88,7 +88,7 @@ virtual class lroc_services_test extends lroc_test;
     int slot;
     slot = (t - env.ctrl.bit_offset / 4) / 4;
     if (env.ctrl.slot_first(slot) > t) slot--;
-    if (env.ctrl.plan.exists(slot) &&
+    if (env.ctrl.plan.exists(slot) && !env.ctrl.plan[slot].foreign &&
         (env.ctrl.plan[slot].code != `LROC_CODE_TRIGGER || env.ctrl.plan[slot].raw))
       return;
     env.trigger(t);
@@ -1127,7 +1127,7 @@ class lroc_test_monitoring extends lroc_services_test;
         void'(env.ctrl.raw_frame(lroc_frame::trigger(4'b1000, 3) ^ 16'h0004, h + 700));
         env.note(h + 720);
         void'(env.command(`LROC_CODE_BCR, 0, h + 1200));
-        void'(env.command(`LROC_CODE_READ_REQ, 10'd17, h + 1800));
+        void'(env.request(17, h + 1800));
 
         t = h + latency;
         forever begin
@@ -1171,7 +1171,7 @@ class lroc_test_monitoring extends lroc_services_test;
         env.trigger(t);
         env.hit(7, 8, t + 8 - latency, 2);
         env.trigger(t + 8);
-        void'(env.command(`LROC_CODE_READ_REQ, 10'(tag), t + 20));
+        void'(env.request(tag, t + 20));
         d = env.write(`LROC_REG_MODE, 0, t + 200);
         void'(env.write(`LROC_REG_TIMEOUT, 4000, d));
       end

@@ -49,6 +49,7 @@ virtual class lroc_target_test extends lroc_test;
       ready = lroc_env::max2(ready,
                              env.write(`LROC_REG_MODE, {tree_format, request_mode}, start) + 2);
     rng = new(env.sensor.rng.next());
+    foreign_traffic();
     return ready;
   endfunction
 
@@ -190,8 +191,7 @@ class lroc_test_target_first extends lroc_target_test;
     if (request_mode) begin
       foreach (trigger_at[k]) begin
         int first;
-        first = env.command(`LROC_CODE_READ_REQ, {4'b0000, 6'(k % 64)},
-                            trigger_at[k] + rng.range(1, 30)) - LROC_CMD_EFFECT;
+        first = env.request(k % 64, trigger_at[k] + rng.range(1, 30)) - LROC_CMD_EFFECT;
         request_last[trigger_at[k]] = env.ctrl.slot_last(env.ctrl.first_slot_from(first));
       end
     end
@@ -511,7 +511,7 @@ class lroc_test_target_queue extends lroc_target_test;
       order[j] = v;
     end
     from = trigger_at[$] + window + 20;
-    foreach (order[k]) from = env.command(`LROC_CODE_READ_REQ, {4'b0000, 6'(order[k])}, from) + 1;
+    foreach (order[k]) from = env.request(order[k], from) + 1;
     env.note(from + 40);
   endfunction
 

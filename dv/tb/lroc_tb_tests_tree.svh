@@ -81,6 +81,7 @@ class lroc_test_tree_random extends lroc_tree_test;
     void'($value$plusargs("TRIGGERS=%d", triggers));
     h       = env.setup(latency);
     from    = tree_format(h);
+    foreign_traffic();
     windows = '{1, 2, 3, 4};
     lanes   = '{1, 2, 3, 4};
     shuffle(windows);
