@@ -35,6 +35,7 @@ package lroc_tb_pkg;
   typedef class lroc_tests_targets;
   typedef class lroc_tests_tree;
   typedef class lroc_tests_lumi;
+  typedef class lroc_tests_chip;
   `include "lroc_tb_tests.svh"
   `include "lroc_tb_tests_readout.svh"
   `include "lroc_tb_tests_errors.svh"
@@ -42,6 +43,7 @@ package lroc_tb_pkg;
   `include "lroc_tb_tests_targets.svh"
   `include "lroc_tb_tests_tree.svh"
   `include "lroc_tb_tests_lumi.svh"
+  `include "lroc_tb_tests_chip.svh"
   `include "lroc_tb_selftest.svh"
 
 endpackage

@@ -640,6 +640,7 @@ class lroc_tests;
         if (t == null) t = lroc_tests_targets::create(name);
         if (t == null) t = lroc_tests_tree::create(name);
         if (t == null) t = lroc_tests_lumi::create(name);
+        if (t == null) t = lroc_tests_chip::create(name);
         return t;
       end
     endcase
