@@ -374,6 +374,54 @@ class lroc_test_chip_foreign_flood extends lroc_test;
 endclass
 
 // -----------------------------------------------------------------------------
+// Upsets of one copy of the chip ID
+// -----------------------------------------------------------------------------
+// Each upset turns one copy into another chip's ID in the crossing in which a
+// command to that ID, or a read addressed to this chip, takes effect. The vote
+// decides both, every upset is counted once in CNT_CORRECT, and events and
+// register blocks go on unchanged.
+class lroc_test_chip_id_upset extends lroc_test;
+  function new();
+    super.new("chip_id_upset");
+    budget = 5000;
+  endfunction
+
+  virtual function void build();
+    int h;
+    int d;
+    int from;
+    int own;
+    int other;
+    int cols;
+    lroc_rng rng;
+    latency = 30;
+    cols    = 8 * n_col();
+    h       = env.setup(latency);
+    rng     = new(env.sensor.rng.next());
+    own     = env.chip_id;
+    from    = h + 20;
+    for (int k = 0; k < 6; k++) begin
+      other = env.ctrl.foreign_id();
+      hit_trigger((5 * k + 1) % cols, 12 + 9 * k, from + 10, 2);
+      for (int j = 0; j < 3; j++) env.hit((5 * k + 2 * j) % cols, 60 + 9 * k, from + 20, 2);
+      env.trigger(from + 20 + latency);
+
+      // a write that the upset copy would accept, in the upset's crossing
+      d = env.write(`LROC_REG_HIT_CAP, 1, from, other);
+      env.copy_upset(d, `LROC_REG_CHIP_ID, 1 << (k % 3), own ^ other);
+
+      // a read addressed to this chip in the crossing of an upset
+      d = env.read(k % 2 == 0 ? `LROC_REG_CHIP_ID : `LROC_REG_STATUS, d + 20, own);
+      env.copy_upset(d, `LROC_REG_CHIP_ID, 1 << ((k + 1) % 3), own ^ other);
+      from = d + 80 + latency;
+    end
+    void'(env.read(`LROC_REG_CNT_CORRECT, from));
+    void'(env.read(`LROC_REG_CHIP_ID, from + 20, 15));
+    void'(env.read(`LROC_REG_HIT_CAP, from + 40));
+  endfunction
+endclass
+
+// -----------------------------------------------------------------------------
 // Registry
 // -----------------------------------------------------------------------------
 class lroc_tests_chip;
@@ -383,6 +431,7 @@ class lroc_tests_chip;
       "chip_strap":          begin lroc_test_chip_strap t = new; return t; end
       "chip_rejoin":         begin lroc_test_chip_rejoin t = new; return t; end
       "chip_foreign_flood":  begin lroc_test_chip_foreign_flood t = new; return t; end
+      "chip_id_upset":       begin lroc_test_chip_id_upset t = new; return t; end
       default: return null;
     endcase
   endfunction
