@@ -687,10 +687,7 @@ class lroc_model;
       inj_release_at.delete(n);
       inj_trigger.frame_tag = tag_counter;
       inj_triggers++;
-      // before the first command trigger after a periphery reset the chip
-      // counts on from its own tag, which the controller need not share
-      if (inj_counted.exists(inj_trigger.t) && tags_checked)
-        inj_trigger.sent = inj_counted[inj_trigger.t];
+      if (inj_counted.exists(inj_trigger.t)) inj_trigger.sent = inj_counted[inj_trigger.t];
       release_trigger(n, inj_trigger);
     end
 
