@@ -1,0 +1,986 @@
+// =============================================================================
+// lroc_tb2_tests.svh : tests of two chips on one command line
+// =============================================================================
+
+localparam int CHIP_A = 0;
+localparam int CHIP_B = 1;
+
+// -----------------------------------------------------------------------------
+// Different configurations by addressed writes, under traffic
+// -----------------------------------------------------------------------------
+class lroc_two_config extends lroc_two_test;
+  int events_per_stage = 20;
+
+  function new();
+    super.new("two_config");
+    budget = 9000;
+    stages = 4;
+  endfunction
+
+  // Events with hits of both chips in every crossing of a four-crossing
+  // window, requested from the chip in request mode in a shuffled order.
+  // Addressed writes go out at the middle event. Returns the last trigger.
+  function int traffic(int from, int request_chip, int writes[$], int targets[$]);
+    int t;
+    int times[$];
+    int tags[$];
+    t = frame_start(from + latency);
+    for (int k = 0; k < events_per_stage; k++) begin
+      for (int chip = 0; chip < 2; chip++)
+        for (int j = 0; j < 4; j++)
+          if (rng.chance(2, 3)) random_hits(chip, t - latency + j, 1 + rng.below(3));
+      times.push_back(t);
+      tags.push_back(trig(t));
+      t += rng.range(14, 30);
+    end
+    for (int k = 0; k + 1 < writes.size(); k += 2)
+      void'(write(writes[k], writes[k+1], times[events_per_stage/2], id_of(targets[k/2])));
+    for (int k = 0; k < events_per_stage; k += 2) begin
+      int first;
+      int from_request;
+      first        = rng.below(2);
+      from_request = times[k+1] + 8;
+      from_request = request(tags[k+first], from_request, id_of(request_chip)) - 4;
+      void'(request(tags[k+1-first], from_request, id_of(request_chip)));
+    end
+    return times[events_per_stage-1];
+  endfunction
+
+  virtual function void run_stage(int index, int from);
+    case (index)
+      0: begin
+        from = setup(40, from);
+        void'(write(`LROC_REG_WINDOW, 1, from, id_of(CHIP_A)));
+        void'(write(`LROC_REG_WINDOW, 3, from, id_of(CHIP_B)));
+        void'(write(`LROC_REG_MODE, 1, from, id_of(CHIP_A)));
+        void'(write(`LROC_REG_MODE, 2, from, id_of(CHIP_B)));
+        void'(write(`LROC_REG_COLMASK_LO, 2, from, id_of(CHIP_B)));
+        void'(write(`LROC_REG_LANES, 1, from, id_of(CHIP_A)));
+        void'(write(`LROC_REG_LANES, 3, from, id_of(CHIP_B)));
+      end
+      1: begin
+        // windows swapped, column 0 of A masked and B back to region format
+        void'(traffic(from, CHIP_A, '{`LROC_REG_WINDOW, 2, `LROC_REG_WINDOW, 0,
+                                      `LROC_REG_COLMASK_LO, 1, `LROC_REG_COLMASK_LO, 0,
+                                      `LROC_REG_MODE, 0},
+                      '{CHIP_A, CHIP_B, CHIP_A, CHIP_B, CHIP_B}));
+      end
+      2: begin
+        // lanes and readout modes exchanged while no event is in either table
+        void'(write(`LROC_REG_LANES, 3, from, id_of(CHIP_A)));
+        void'(write(`LROC_REG_LANES, 0, from, id_of(CHIP_B)));
+        void'(write(`LROC_REG_MODE, 2, from, id_of(CHIP_A)));
+        void'(write(`LROC_REG_MODE, 1, from, id_of(CHIP_B)));
+        from = write(`LROC_REG_COLMASK_LO, 0, from, id_of(CHIP_A));
+        void'(traffic(from, CHIP_B, '{`LROC_REG_WINDOW, 3, `LROC_REG_WINDOW, 1,
+                                      `LROC_REG_COLMASK_LO, 1},
+                      '{CHIP_A, CHIP_B, CHIP_B}));
+      end
+      default: begin
+        int list[4] = '{`LROC_REG_WINDOW, `LROC_REG_MODE, `LROC_REG_COLMASK_LO, `LROC_REG_LANES};
+        foreach (list[k]) begin
+          from = read(list[k], from, id_of(CHIP_A)) + 13;
+          from = read(list[k], from, id_of(CHIP_B)) + 13;
+        end
+      end
+    endcase
+  endfunction
+
+  virtual function void final_check();
+    for (int chip = 0; chip < 2; chip++) begin
+      lroc_env e;
+      e = env_of(chip);
+      expect_true(e.sb.events_checked == 2 * events_per_stage,
+                  $sformatf("chip %s sent %0d events, expected %0d", chip_name(chip),
+                            e.sb.events_checked, 2 * events_per_stage));
+      expect_true(e.sb.tree_events > 0 && e.sb.tree_events < e.sb.events_checked,
+                  $sformatf("chip %s sent %0d of its %0d events in tree format", chip_name(chip),
+                            e.sb.tree_events, e.sb.events_checked));
+    end
+    expect_true(value_read(CHIP_A, `LROC_REG_WINDOW) == 3 &&
+                value_read(CHIP_B, `LROC_REG_WINDOW) == 1, "WINDOW read back");
+    expect_true(value_read(CHIP_A, `LROC_REG_LANES) == 3 &&
+                value_read(CHIP_B, `LROC_REG_LANES) == 0, "LANES read back");
+  endfunction
+endclass
+
+// -----------------------------------------------------------------------------
+// Addressed and broadcast reads, chip IDs and the register-read latency
+// -----------------------------------------------------------------------------
+class lroc_two_registers extends lroc_two_test;
+  function new();
+    super.new("two_registers");
+    budget = 6000;
+    stages = 3;
+  endfunction
+
+  virtual function void run_stage(int index, int from);
+    case (index)
+      0: begin
+        from = setup(30, from);
+        void'(write(`LROC_REG_WINDOW, 1, from, id_of(CHIP_A)));
+        void'(write(`LROC_REG_WINDOW, 2, from, id_of(CHIP_B)));
+        void'(write(`LROC_REG_HIT_CAP, 100, from, id_of(CHIP_A)));
+        void'(write(`LROC_REG_HIT_CAP, 200, from, id_of(CHIP_B)));
+        void'(write(`LROC_REG_PACK_HOLD, 7, from, id_of(CHIP_A)));
+        void'(write(`LROC_REG_PACK_HOLD, 33, from, id_of(CHIP_B)));
+        void'(write(`LROC_REG_TIMEOUT, 3000, from, LROC_BROADCAST));
+      end
+      1: begin
+        int list[11] = '{`LROC_REG_ID, `LROC_REG_CHIP_ID, `LROC_REG_WINDOW, `LROC_REG_HIT_CAP,
+                         `LROC_REG_PACK_HOLD, `LROC_REG_TIMEOUT, `LROC_REG_LATENCY,
+                         `LROC_REG_STATUS, `LROC_REG_EVCNT_LO, `LROC_REG_NEXT_TAG,
+                         `LROC_REG_CNT_FRAMES};
+        int targets[3];
+        int t;
+        targets = '{id_of(CHIP_A), id_of(CHIP_B), LROC_BROADCAST};
+
+        // traffic under the reads, so that register blocks meet data blocks
+        t = frame_start(from + latency);
+        while (t < from + 18 * 3 * 11 + 40) begin
+          random_hits(CHIP_A, t - latency, 1 + rng.below(4));
+          random_hits(CHIP_B, t - latency, 1 + rng.below(4));
+          void'(trig(t));
+          t += rng.range(10, 40);
+        end
+        foreach (list[k])
+          foreach (targets[j]) from = read(list[k], from, targets[j]) + 18 - LROC_CMD_EFFECT;
+      end
+      default: begin
+        // Queues that differ: three reads of A back to back, then a broadcast
+        // read that each chip answers from its own queue.
+        for (int k = 0; k < 3; k++) from = read(`LROC_REG_PACK_HOLD, from, id_of(CHIP_A)) - 4;
+        void'(read(`LROC_REG_CHIP_ID, from, LROC_BROADCAST));
+      end
+    endcase
+  endfunction
+
+  virtual function void final_check();
+    $display("FIGURE register_read_latency_max chip_a=%0d chip_b=%0d bound=40",
+             a.sb.reg_spaced_max, b.sb.reg_spaced_max);
+    for (int chip = 0; chip < 2; chip++) begin
+      lroc_env e;
+      e = env_of(chip);
+      expect_true(e.sb.reg_spaced_max >= 0 && e.sb.reg_spaced_max <= 40,
+                  $sformatf("chip %s register read latency %0d", chip_name(chip),
+                            e.sb.reg_spaced_max));
+      expect_true(value_read(chip, `LROC_REG_CHIP_ID) == id_of(chip),
+                  $sformatf("chip %s CHIP_ID read %0d", chip_name(chip),
+                            value_read(chip, `LROC_REG_CHIP_ID)));
+      expect_true(value_read(chip, `LROC_REG_ID) == `LROC_CHIP_ID, "ID read back");
+      expect_true(e.sb.reads_checked == e.model.reg_reads.size(),
+                  $sformatf("chip %s answered %0d of %0d reads", chip_name(chip),
+                            e.sb.reads_checked, e.model.reg_reads.size()));
+    end
+    expect_true(value_read(CHIP_A, `LROC_REG_PACK_HOLD) == 7 &&
+                value_read(CHIP_B, `LROC_REG_PACK_HOLD) == 33, "PACK_HOLD read back");
+    expect_true(a.sb.reads_checked == b.sb.reads_checked + 3,
+                $sformatf("chip A answered %0d reads, chip B %0d", a.sb.reads_checked,
+                          b.sb.reads_checked));
+  endfunction
+endclass
+
+// -----------------------------------------------------------------------------
+// Request mode with orders of each chip's own, timeouts, and requests to the
+// other chip in the crossing of a timeout
+// -----------------------------------------------------------------------------
+class lroc_two_request extends lroc_two_test;
+  localparam int TIMEOUT = 100;
+  localparam int GROUPS  = 4;
+  localparam int SIZE    = 7;
+  int timeouts[2];
+
+  function new();
+    super.new("two_request");
+    budget = 6000;
+    stages = 2;
+  endfunction
+
+  virtual function void run_stage(int index, int from);
+    case (index)
+      0: begin
+        from = setup(20, from);
+        void'(write(`LROC_REG_MODE, 1, from, LROC_BROADCAST));
+        void'(write(`LROC_REG_TIMEOUT, TIMEOUT, from, LROC_BROADCAST));
+      end
+      default: begin
+        int base;
+        base = frame_start(from + latency);
+        for (int g = 0; g < GROUPS; g++) begin
+          group(base);
+          base = frame_start(base + 2 * TIMEOUT + 80);
+        end
+      end
+    endcase
+  endfunction
+
+  // Seven events 8 crossings apart in roles of a random order. Role 0 is met
+  // by a request to B in the crossing of its timeout on both chips, role 1 by
+  // one to A. Roles 2 to 4 are requested by both chips in orders of their
+  // own, role 5 by A only and role 6 by neither.
+  function void group(int base);
+    int times[SIZE];
+    int tags[SIZE];
+    int roles[$];
+    int order_a[$];
+    int order_b[$];
+    int from;
+    int t;
+    roles = '{0, 1, 2, 3, 4, 5, 6};
+    shuffle(roles);
+    t = base - 8;
+    for (int k = 0; k < SIZE; k++) begin
+      t = (roles[k] < 2) ? aligned(t + 8, 7 + TIMEOUT) : t + 8;
+      times[roles[k]] = t;
+      random_hits(CHIP_A, t - latency, 1 + rng.below(3));
+      random_hits(CHIP_B, t - latency, 1 + rng.below(3));
+      tags[roles[k]] = trig(t);
+    end
+
+    // the meetings first, in their exact frames
+    request_at(tags[0], times[0] + 7 + TIMEOUT, id_of(CHIP_B));
+    request_at(tags[1], times[1] + 7 + TIMEOUT, id_of(CHIP_A));
+    timeouts[CHIP_A] += 2;
+    timeouts[CHIP_B] += 3;
+
+    order_a = '{2, 3, 4, 5};
+    order_b = '{2, 3, 4};
+    shuffle(order_a);
+    shuffle(order_b);
+    from = t + 8;
+    for (int k = 0; k < 4; k++) begin
+      from = request(tags[order_a[k]], from, id_of(CHIP_A)) - 3;
+      if (k < 3) from = request(tags[order_b[k]], from, id_of(CHIP_B)) - 3;
+    end
+    if (from >= base + 7 + TIMEOUT - 4)
+      lroc_report::error("test: requests of a group run into its timeouts");
+  endfunction
+
+  function void shuffle(ref int list[$]);
+    for (int k = list.size() - 1; k > 0; k--) begin
+      int j;
+      int v;
+      j       = rng.below(k + 1);
+      v       = list[k];
+      list[k] = list[j];
+      list[j] = v;
+    end
+  endfunction
+
+  virtual function void end_reads(int from);
+    end_list = '{`LROC_REG_CNT_TIMEOUT};
+    super.end_reads(from);
+  endfunction
+
+  virtual function void final_check();
+    for (int chip = 0; chip < 2; chip++) begin
+      lroc_env e;
+      e = env_of(chip);
+      expect_true(e.model.cnt[`LROC_REG_CNT_TIMEOUT].total() == timeouts[chip] &&
+                  e.model.cnt[`LROC_REG_CNT_REQERR].total() == 0,
+                  $sformatf("chip %s: %0d timeouts and %0d refused requests, expected %0d and 0",
+                            chip_name(chip), e.model.cnt[`LROC_REG_CNT_TIMEOUT].total(),
+                            e.model.cnt[`LROC_REG_CNT_REQERR].total(), timeouts[chip]));
+      expect_true(e.sb.events_checked == GROUPS * SIZE - timeouts[chip],
+                  $sformatf("chip %s sent %0d events", chip_name(chip), e.sb.events_checked));
+    end
+  endfunction
+endclass
+
+// -----------------------------------------------------------------------------
+// Addressed clear on one chip while the other chip reads the same tag
+// -----------------------------------------------------------------------------
+class lroc_two_clear extends lroc_two_test;
+  int cleared_t[2];
+
+  function new();
+    super.new("two_clear");
+    budget = 7000;
+    stages = 4;
+  endfunction
+
+  // Four-pixel clusters of one chip in distinct regions, all in crossing h
+  function void region_event(int chip, int h, int regions);
+    bit used[int];
+    for (int k = 0; k < regions; k++) begin
+      int region;
+      do region = rng.below(n_col() * `LROC_REGIONS); while (used.exists(region));
+      used[region] = 1'b1;
+      env_of(chip).sensor.cluster(8 * (region / `LROC_REGIONS) + 2 * (region % `LROC_RCOLS),
+                                  2 * ((region / `LROC_RCOLS) % `LROC_RROWS), h, 3, 4);
+    end
+    env_of(chip).note(h + 3);
+  endfunction
+
+  // The reading chip auto-reads a large event of tag T, and the clear
+  // addressed to the other chip takes effect while it drains. The clearing
+  // chip, with a four-crossing window, holds T Tagged, an earlier large event
+  // draining, a Requested event behind it and a Pending one at the clear.
+  function int clear_scene(int from, int clearing);
+    int reading;
+    int t;
+    int t_big;
+    int t_queued;
+    int t_pending;
+    int tag_big;
+    int tag_queued;
+    int tag_t;
+    int c;
+    reading = 1 - clearing;
+    t_big   = frame_start(from + latency);
+    region_event(clearing, t_big - latency, 64);
+    random_hits(reading, t_big - latency, 2);
+    tag_big  = trig(t_big);
+    t_queued = frame_start(t_big + 8);
+    random_hits(CHIP_A, t_queued - latency, 2);
+    random_hits(CHIP_B, t_queued - latency, 2);
+    tag_queued = trig(t_queued);
+    t = frame_start(t_queued + 8);
+    region_event(reading, t - latency, 48);
+    random_hits(clearing, t - latency, 3);
+    tag_t = trig(t);
+    t_pending = frame_start(t + 8);
+    random_hits(CHIP_A, t_pending - latency, 2);
+    random_hits(CHIP_B, t_pending - latency, 2);
+    void'(trig(t_pending));
+    void'(request(tag_big, t_big + 8, id_of(clearing)));
+    void'(request(tag_queued, t_queued + 8, id_of(clearing)));
+    c = clear(t_pending + 4, id_of(clearing));
+    if (c != t_pending + 4 + LROC_CMD_EFFECT)
+      lroc_report::error($sformatf("test: clear takes effect in %0d, not in %0d", c,
+                                   t_pending + 4 + LROC_CMD_EFFECT));
+    cleared_t[clearing] = t;
+    lroc_report::info($sformatf("clear of chip %s takes effect in %0d, tag %0d triggered in %0d",
+                                chip_name(clearing), c, tag_t, t));
+
+    // a request for the cleared tag is refused
+    void'(request(tag_t, c + 10, id_of(clearing)));
+    return c + 40;
+  endfunction
+
+  // events requested by the chip in request mode and auto-read by the other
+  function int traffic(int from, int count, int requesting);
+    int t;
+    t = frame_start(from + latency);
+    for (int k = 0; k < count; k++) begin
+      int tag;
+      random_hits(CHIP_A, t - latency, 1 + rng.below(4));
+      random_hits(CHIP_B, t - latency, 1 + rng.below(4));
+      tag = trig(t);
+      void'(request(tag, t + 8 + rng.below(6), id_of(requesting)));
+      t = frame_start(t + rng.range(16, 30));
+    end
+    return t;
+  endfunction
+
+  virtual function void run_stage(int index, int from);
+    case (index)
+      0: begin
+        from = setup(30, from);
+        void'(write(`LROC_REG_MODE, 1, from, id_of(CHIP_A)));
+        void'(write(`LROC_REG_WINDOW, 3, from, id_of(CHIP_A)));
+      end
+      1: begin
+        from = traffic(from, 6, CHIP_A);
+        from = clear_scene(from, CHIP_A);
+        void'(traffic(from, 6, CHIP_A));
+      end
+      2: begin
+        void'(write(`LROC_REG_MODE, 0, from, id_of(CHIP_A)));
+        void'(write(`LROC_REG_WINDOW, 0, from, id_of(CHIP_A)));
+        void'(write(`LROC_REG_WINDOW, 3, from, id_of(CHIP_B)));
+        from = write(`LROC_REG_MODE, 1, from, id_of(CHIP_B));
+      end
+      default: begin
+        from = traffic(from, 4, CHIP_B);
+        from = clear_scene(from, CHIP_B);
+        void'(traffic(from, 4, CHIP_B));
+      end
+    endcase
+  endfunction
+
+  virtual function void end_reads(int from);
+    end_list = '{`LROC_REG_CNT_REQERR};
+    super.end_reads(from);
+  endfunction
+
+  // The reading chip sends its event of the cleared tag with every hit.
+  virtual function void final_check();
+    for (int clearing = 0; clearing < 2; clearing++) begin
+      lroc_env reader;
+      bit      found;
+      reader = env_of(1 - clearing);
+      found  = 1'b0;
+      foreach (reader.model.all_triggers[k]) begin
+        lroc_trigger trig;
+        trig = reader.model.all_triggers[k];
+        if (trig.t != cleared_t[clearing]) continue;
+        found = 1'b1;
+        expect_true(trig.received && trig.hits.size() == 48 && !trig.cleared,
+                    $sformatf("chip %s event of crossing %0d: received %0d with %0d hits",
+                              chip_name(1 - clearing), trig.t, trig.received,
+                              trig.hits.size()));
+      end
+      expect_true(found, "no event of the cleared tag on the reading chip");
+      expect_true(env_of(clearing).model.cnt[`LROC_REG_CNT_REQERR].total() == 1,
+                  $sformatf("chip %s: %0d refused requests", chip_name(clearing),
+                            env_of(clearing).model.cnt[`LROC_REG_CNT_REQERR].total()));
+    end
+  endfunction
+endclass
+
+// -----------------------------------------------------------------------------
+// Injection with automatic triggers on a line where one chip injects
+// -----------------------------------------------------------------------------
+class lroc_two_inject extends lroc_two_test;
+  localparam int COARSE = 6;
+  int sequences = 0;
+
+  function new();
+    super.new("two_inject");
+    budget = 9000;
+    stages = 4;
+  endfunction
+
+  function int settings(int fine, int width, int from, int chip);
+    void'(write(`LROC_REG_INJ_CTRL, 1, from, chip));
+    void'(write(`LROC_REG_INJ_DELAY, (fine << 12) | COARSE, from, chip));
+    return write(`LROC_REG_INJ_WIDTH, width, from, chip) + 1;
+  endfunction
+
+  // Injection command, counted by the controller. Hits of chip B fall in the
+  // crossing of the pulse, so that B's event of the automatic trigger is not
+  // empty. Returns the crossing of the automatic trigger.
+  function int inject(int from);
+    int d;
+    int p;
+    d = command(`LROC_CODE_INJECT, from);
+    p = d + 1 + COARSE;
+    a.ctrl.expect_injection(p + latency);
+    random_hits(CHIP_B, p, 2);
+    void'(both_note(p + latency + 40));
+    sequences++;
+    return p + latency;
+  endfunction
+
+  // a command trigger after each automatic one, clear of its frame
+  function void traffic(int from, int count);
+    for (int k = 0; k < count; k++) begin
+      int s;
+      int t;
+      s = inject(from);
+      t = frame_start(s + 12);
+      random_hits(CHIP_A, t - latency, 2);
+      random_hits(CHIP_B, t - latency, 2);
+      void'(trig(t));
+      from = s - latency + 30 + rng.below(20);
+    end
+  endfunction
+
+  virtual function void run_stage(int index, int from);
+    case (index)
+      0: begin
+        from = setup(25, from);
+        from = settings(3, 8, from, LROC_BROADCAST);
+        // injection enables on chip A only, and a pixel of B written with
+        // its enable off
+        for (int c = 0; c < n_col(); c++)
+          for (int k = 0; k < 3; k++) begin
+            int col;
+            int row;
+            col = 8 * c + rng.below(8);
+            row = rng.below(192);
+            a.sensor.inj_width[lroc_geom::pixel(col, row)] = rng.range(1, 10);
+            from = pixel_write(col, row, (rng.below(32) << 2) | 7'h02, from, id_of(CHIP_A)) + 1;
+          end
+        from = pixel_write(3, 40, 9 << 2, from, id_of(CHIP_B)) + 1;
+        b.trim_probe(3, 40);
+      end
+      1: traffic(from, 6);
+      2: begin
+        // line registers written addressed to one chip are ignored by both
+        int list[4] = '{`LROC_REG_LATENCY, `LROC_REG_INJ_CTRL, `LROC_REG_INJ_DELAY,
+                        `LROC_REG_INJ_WIDTH};
+        void'(write(`LROC_REG_LATENCY, 70, from, id_of(CHIP_A)));
+        void'(write(`LROC_REG_INJ_CTRL, 0, from, id_of(CHIP_B)));
+        void'(write(`LROC_REG_INJ_DELAY, 200, from, id_of(CHIP_A)));
+        void'(write(`LROC_REG_INJ_WIDTH, 1, from, id_of(CHIP_B)));
+        void'(write(`LROC_REG_LATENCY, 90, from, id_of(CHIP_B)));
+        from = write(`LROC_REG_INJ_CTRL, 0, from, id_of(CHIP_A));
+        foreach (list[k]) begin
+          from = read(list[k], from, id_of(CHIP_A)) + 13;
+          from = read(list[k], from, id_of(CHIP_B)) + 13;
+        end
+      end
+      default: traffic(from, 4);
+    endcase
+  endfunction
+
+  virtual function void final_check();
+    for (int chip = 0; chip < 2; chip++) begin
+      lroc_env e;
+      int      injected;
+      e        = env_of(chip);
+      injected = 0;
+      foreach (e.model.all_triggers[k]) begin
+        lroc_trigger trig;
+        trig = e.model.all_triggers[k];
+        if (!trig.injection) continue;
+        foreach (trig.hits[j])
+          for (int p = 0; p < 4; p++)
+            if (trig.hits[j].map[p] && trig.hits[j].pulse[p] != null &&
+                trig.hits[j].pulse[p].injected)
+              injected++;
+        expect_true(!trig.hflags[`LROC_HFLAG_TAG_ERR],
+                    $sformatf("chip %s injection event of crossing %0d has a tag error",
+                              chip_name(chip), trig.t));
+      end
+      expect_true(e.model.inj_triggers == sequences,
+                  $sformatf("chip %s released %0d automatic triggers of %0d", chip_name(chip),
+                            e.model.inj_triggers, sequences));
+      expect_true(e.model.cnt[`LROC_REG_CNT_TAGERR].total() == 0,
+                  $sformatf("chip %s counted tag errors", chip_name(chip)));
+      expect_true((chip == CHIP_A) ? injected > 0 : injected == 0,
+                  $sformatf("chip %s: %0d injected hits in its events", chip_name(chip),
+                            injected));
+      $display("FIGURES chip=%s injection_pulses=%0d injected_hits=%0d", chip_name(chip),
+               pulses_seen[chip], injected);
+    end
+    expect_true(pulses_seen[CHIP_B] == 0 && pulses_seen[CHIP_A] == sequences,
+                $sformatf("pulses seen on A %0d, on B %0d", pulses_seen[CHIP_A],
+                          pulses_seen[CHIP_B]));
+    expect_true(value_read(CHIP_A, `LROC_REG_LATENCY) == latency &&
+                value_read(CHIP_B, `LROC_REG_LATENCY) == latency &&
+                value_read(CHIP_A, `LROC_REG_INJ_CTRL) == 1 &&
+                value_read(CHIP_B, `LROC_REG_INJ_CTRL) == 1,
+                "line registers changed by writes addressed to one chip");
+  endfunction
+endclass
+
+// -----------------------------------------------------------------------------
+// Periphery reset of one chip in mid-traffic and its rejoin
+// -----------------------------------------------------------------------------
+class lroc_two_rejoin extends lroc_two_test;
+  int reset_at;
+  int ready;
+  int access_first;
+  int first_trigger;
+  int status_before;
+  int status_after;
+
+  function new();
+    super.new("two_rejoin");
+    budget = 6000;
+    stages = 3;
+  endfunction
+
+  function void events(int from, int to);
+    int t;
+    t = frame_start(from);
+    while (t < to) begin
+      random_hits(CHIP_A, t - latency, 1 + rng.below(3));
+      random_hits(CHIP_B, t - latency, 1 + rng.below(3));
+      void'(trig(t));
+      t += rng.range(6, 24);
+    end
+  endfunction
+
+  // A short orbit, so that the BCR of the rejoin can wait for the line's
+  // next orbit start and finds chip A's count at 0.
+  localparam int ORBIT = 200;
+
+  virtual function void run_stage(int index, int from);
+    case (index)
+      0: begin
+        from = setup(30, from);
+        void'(write(`LROC_REG_ORBIT, ORBIT, from, LROC_BROADCAST));
+        void'(write(`LROC_REG_WINDOW, 1, from, id_of(CHIP_A)));
+        void'(write(`LROC_REG_WINDOW, 2, from, id_of(CHIP_B)));
+        void'(write(`LROC_REG_PACK_HOLD, 12, from, id_of(CHIP_B)));
+      end
+      1: begin
+        int e;
+        int d;
+        int f;
+        // traffic, and the periphery reset of B while events are in flight
+        reset_at = from + latency + 200;
+        events(from + latency, reset_at + 2);
+        b.reset_pulse(1'b1, reset_at, reset_at + 3);
+        e = reset_at + 3 + 2;
+
+        // The decoder of B locks after four syncs from E, so the line holds
+        // no frame from E on until then, and the first access starts at once.
+        ready = a.command_ready(e);
+        a.cancel_frames(e - 4, ready);
+        d = write(`LROC_REG_LATENCY, latency, ready, LROC_BROADCAST);
+        access_first = a.ctrl.slot_first(a.ctrl.first_slot_from(d - LROC_CMD_EFFECT) - 3);
+        if (access_first != ready)
+          lroc_report::error($sformatf("test: first access after the reset starts in %0d, not %0d",
+                                       access_first, ready));
+        void'(write(`LROC_REG_WINDOW, 2, d, id_of(CHIP_B)));
+        void'(write(`LROC_REG_PACK_HOLD, 12, d, id_of(CHIP_B)));
+        d = write(`LROC_REG_ORBIT, ORBIT, d, id_of(CHIP_B));
+        d = command(`LROC_CODE_ECR, d);
+        f = a.ctrl.bcr_crossing + ORBIT * ((d - a.ctrl.bcr_crossing) / ORBIT + 1);
+        d = command(`LROC_CODE_BCR, f);
+        if (d != f + LROC_CMD_EFFECT)
+          lroc_report::error($sformatf("test: BCR frame starts in %0d, not on the orbit start %0d",
+                                       d - LROC_CMD_EFFECT, f));
+        status_before = read(`LROC_REG_STATUS, d, id_of(CHIP_B));
+
+        // the first trigger, then traffic again
+        first_trigger = frame_start(status_before + 20);
+        random_hits(CHIP_A, first_trigger - latency, 2);
+        random_hits(CHIP_B, first_trigger - latency, 2);
+        void'(trig(first_trigger));
+        status_after = read(`LROC_REG_STATUS, first_trigger + 6, id_of(CHIP_B));
+        events(status_after + 4, status_after + 400);
+        lroc_report::info($sformatf("chip B reset in %0d, E %0d, first access %0d, BCR %0d, trigger %0d",
+                                    reset_at, e, access_first, f, first_trigger));
+      end
+      default: begin
+        from = read(`LROC_REG_WINDOW, from, id_of(CHIP_B)) + 13;
+        void'(read(`LROC_REG_PACK_HOLD, from, id_of(CHIP_B)));
+      end
+    endcase
+  endfunction
+
+  function int status_read(int chip, int effect);
+    lroc_scoreboard sb;
+    sb = env_of(chip).sb;
+    foreach (sb.reg_read_at[k])
+      if (sb.reg_read_at[k] == effect && sb.reg_address[k] == `LROC_REG_STATUS)
+        return sb.reg_data[k];
+    lroc_report::error($sformatf("chip %s: no STATUS read in crossing %0d", chip_name(chip),
+                                 effect));
+    return 0;
+  endfunction
+
+  virtual function void final_check();
+    bit [15:0] early;
+    bit [15:0] late;
+    early = status_read(CHIP_B, status_before);
+    late  = status_read(CHIP_B, status_after);
+    $display("FIGURES reset=%0d first_access=%0d status_before=%h status_after=%h", reset_at,
+             access_first, early, late);
+    expect_true(!early[`LROC_ST_TAGS_CHECKED] && late[`LROC_ST_TAGS_CHECKED],
+                $sformatf("STATUS bit 5 of B %0d before the first trigger, %0d after",
+                          early[`LROC_ST_TAGS_CHECKED], late[`LROC_ST_TAGS_CHECKED]));
+    for (int chip = 0; chip < 2; chip++) begin
+      lroc_env e;
+      e = env_of(chip);
+      expect_true(e.model.cnt[`LROC_REG_CNT_TAGERR].total() == 0,
+                  $sformatf("chip %s counted tag errors", chip_name(chip)));
+      foreach (e.model.all_triggers[k]) begin
+        lroc_trigger trig;
+        trig = e.model.all_triggers[k];
+        if (trig.t < first_trigger || trig.sent == null) continue;
+        expect_true(trig.tag == trig.sent.tag_sent && trig.evcnt == trig.sent.evcnt &&
+                    trig.own_count == 1'b0,
+                    $sformatf("chip %s trigger %0d: tag %0d count %0d, controller %0d and %0d",
+                              chip_name(chip), trig.t, trig.tag, trig.evcnt, trig.sent.tag_sent,
+                              trig.sent.evcnt));
+      end
+    end
+    expect_true(value_read(CHIP_A, `LROC_REG_NEXT_TAG) == value_read(CHIP_B, `LROC_REG_NEXT_TAG) &&
+                value_read(CHIP_A, `LROC_REG_EVCNT_LO) == value_read(CHIP_B, `LROC_REG_EVCNT_LO),
+                "tag and event counters of the chips differ at the end");
+  endfunction
+endclass
+
+// -----------------------------------------------------------------------------
+// Upsets of one copy of a chip ID while the other chip is addressed
+// -----------------------------------------------------------------------------
+class lroc_two_chip_id_upset extends lroc_two_test;
+  int upsets[2];
+  int writes_done[2];
+
+  function new();
+    super.new("two_chip_id_upset");
+    chip_a = 6;
+    chip_b = 7;
+    budget = 9000;
+    stages = 5;
+  endfunction
+
+  // First crossing of the access whose last data frame starts in f
+  function int access_start(int f, int frames);
+    return a.ctrl.slot_first(a.ctrl.first_slot_from(f) - frames + 1);
+  endfunction
+
+  // One copy of the upset chip's ID turned into the other chip's ID, in a
+  // crossing near the ID frame or the last data frame of a write to the
+  // other chip. Offsets and phases go through all 30 pairs.
+  function int addressed_writes(int upset_chip, int address, int value, int count, int from);
+    int target;
+    target = 1 - upset_chip;
+    for (int k = 0; k < count; k++) begin
+      int d;
+      int f;
+      int n;
+      d = write(address, value + k, from, id_of(target));
+      f = d - LROC_CMD_EFFECT;
+      n = ((k % 6) < 3) ? access_start(f, 4) + 3 + k % 3 : f + 3 + k % 3;
+      id_upset(upset_chip, n, k % 10, k % 3, id_of(CHIP_A) ^ id_of(CHIP_B));
+      upsets[upset_chip]++;
+      writes_done[target]++;
+      from = d + 2;
+    end
+    return from;
+  endfunction
+
+  // reads of the other chip with the same upsets, answered by it alone
+  function int addressed_reads(int upset_chip, int count, int from);
+    for (int k = 0; k < count; k++) begin
+      int d;
+      d = read(`LROC_REG_CHIP_ID, from, id_of(1 - upset_chip));
+      id_upset(upset_chip, d - 2 + k % 3, (3 * k) % 10, (k + 1) % 3, 4'hF);
+      upsets[upset_chip]++;
+      from = d + 13;
+    end
+    return from;
+  endfunction
+
+  virtual function void run_stage(int index, int from);
+    case (index)
+      0: begin
+        from = setup(30, from);
+      end
+      1: begin
+        from = addressed_writes(CHIP_A, `LROC_REG_HIT_CAP, 500, 30, from);
+        from = addressed_reads(CHIP_A, 6, from);
+        from = read(`LROC_REG_HIT_CAP, from, id_of(CHIP_A)) + 13;
+      end
+      2: begin
+        from = addressed_writes(CHIP_B, `LROC_REG_PACK_HOLD, 40, 30, from);
+        from = addressed_reads(CHIP_B, 6, from);
+        from = read(`LROC_REG_PACK_HOLD, from, id_of(CHIP_B)) + 13;
+        void'(read(`LROC_REG_HIT_CAP, from, id_of(CHIP_B)));
+      end
+      3: begin
+        // in mid-traffic, with writes of WINDOW addressed to each chip
+        int t;
+        int last;
+        t    = frame_start(from + latency);
+        last = t + 600;
+        while (t < last) begin
+          random_hits(CHIP_A, t - latency, 1 + rng.below(3));
+          random_hits(CHIP_B, t - latency, 1 + rng.below(3));
+          void'(trig(t));
+          t += rng.range(8, 30);
+        end
+        for (int k = 0; k < 8; k++) begin
+          int chip;
+          int d;
+          chip = k % 2;
+          d    = write(`LROC_REG_WINDOW, k % 4, from + 60 * k, id_of(1 - chip));
+          id_upset(chip, d - 1 - k % 3, (7 * k) % 10, k % 3, id_of(CHIP_A) ^ id_of(CHIP_B));
+          upsets[chip]++;
+        end
+      end
+      default: begin
+        from = read(`LROC_REG_PACK_HOLD, from, id_of(CHIP_A)) + 13;
+        from = read(`LROC_REG_HIT_CAP, from, id_of(CHIP_B)) + 13;
+        from = read(`LROC_REG_WINDOW, from, id_of(CHIP_A)) + 13;
+        void'(read(`LROC_REG_WINDOW, from, id_of(CHIP_B)));
+      end
+    endcase
+  endfunction
+
+  virtual function void end_reads(int from);
+    end_list = '{`LROC_REG_HIT_CAP, `LROC_REG_PACK_HOLD};
+    super.end_reads(from);
+  endfunction
+
+  virtual function void final_check();
+    $display("FIGURES upsets_a=%0d upsets_b=%0d", upsets[CHIP_A], upsets[CHIP_B]);
+    for (int chip = 0; chip < 2; chip++)
+      expect_true(value_read(chip, `LROC_REG_CNT_CORRECT) == upsets[chip],
+                  $sformatf("chip %s counted %0d corrections for %0d upsets", chip_name(chip),
+                            value_read(chip, `LROC_REG_CNT_CORRECT), upsets[chip]));
+    expect_true(value_read(CHIP_A, `LROC_REG_HIT_CAP) == 1023 &&
+                value_read(CHIP_B, `LROC_REG_HIT_CAP) == 500 + 29 &&
+                value_read(CHIP_A, `LROC_REG_PACK_HOLD) == 40 + 29 &&
+                value_read(CHIP_B, `LROC_REG_PACK_HOLD) == 20,
+                "a write reached the wrong chip");
+  endfunction
+endclass
+
+// -----------------------------------------------------------------------------
+// Bad frames, aborted accesses and a lock loss seen alike by both chips
+// -----------------------------------------------------------------------------
+class lroc_two_frames extends lroc_two_test;
+  int must_release[$];
+
+  function new();
+    super.new("two_frames");
+    chip_a = 0;
+    chip_b = 14;
+    budget = 7000;
+    stages = 4;
+  endfunction
+
+  // An access whose data slot k holds a given frame instead of the planned
+  // data frame. Returns the next free crossing.
+  function int broken_access(bit write_access, int chip, int k, bit [15:0] frame, int from);
+    int d;
+    int slot;
+    int frames;
+    frames = write_access ? 4 : 2;
+    d = write_access ? write(`LROC_REG_PACK_HOLD, 50 + k, from, chip) :
+        read(`LROC_REG_WINDOW, from, chip);
+    slot = a.ctrl.first_slot_from(d - LROC_CMD_EFFECT) - frames + 1;
+    a.ctrl.plan.delete(slot + k);
+    void'(a.ctrl.raw_frame(frame, a.ctrl.slot_first(slot + k)));
+    return d + 8;
+  endfunction
+
+  virtual function void run_stage(int index, int from);
+    case (index)
+      0: begin
+        from = setup(30, from);
+      end
+      1: begin
+        int targets[3];
+        int f;
+        targets = '{id_of(CHIP_A), id_of(CHIP_B), LROC_BROADCAST};
+
+        // bad frames: parity, unknown codes, a bad sync, pattern 0000, data
+        // outside an access
+        f = a.ctrl.raw_frame(lroc_frame::make(`LROC_CODE_ECR, 0) ^ 16'h0001, from);
+        f = a.ctrl.raw_frame(lroc_frame::make(4'h8, 10'h055), f + 8);
+        f = a.ctrl.raw_frame(lroc_frame::make(4'h0, 10'h3FF), f + 8);
+        f = a.ctrl.raw_frame(lroc_frame::make(`LROC_CODE_SYNC, 10'h001), f + 8);
+        f = a.ctrl.raw_frame(lroc_frame::trigger(4'b0000, 3), f + 8);
+        f = a.ctrl.raw_frame(lroc_frame::data(8'h12, 1), f + 8);
+        from = f + 12;
+
+        // writes and reads to A, to B and to every chip, each broken in one
+        // data slot by a bad frame, a missing data frame (a sync) or a data
+        // frame out of order
+        foreach (targets[j]) begin
+          for (int k = 1; k < 4; k++) begin
+            bit [15:0] bad;
+            bit [15:0] order;
+            bad   = lroc_frame::data(8'h33, (k == 1) ? 2 : k - 2) ^ 16'h0100;
+            order = lroc_frame::data(8'h44, (k == 1) ? 0 : (k == 2) ? 2 : 0);
+            from  = broken_access(1'b1, targets[j], k, bad, from);
+            from  = broken_access(1'b1, targets[j], k, `LROC_SYNC_FRAME, from);
+            from  = broken_access(1'b1, targets[j], k, order, from);
+          end
+          from = broken_access(1'b0, targets[j], 1, lroc_frame::data(8'h02, 2) ^ 16'h0001, from);
+          from = broken_access(1'b0, targets[j], 1, `LROC_SYNC_FRAME, from);
+          from = broken_access(1'b0, targets[j], 1, lroc_frame::data(8'h02, 1), from);
+          // a new access in a data slot: a read in the second slot of a write
+          from = access_in_slot(targets[j], targets[(j+1)%3], from);
+          // a trigger in a data slot, executed by both chips
+          from = trigger_in_slot(targets[j], from);
+        end
+      end
+      2: begin
+        // seven bad frames and a broken trigger frame end the lock of both
+        // chips, and four syncs bring it back
+        int slot;
+        int relock;
+        int f;
+        slot = a.ctrl.find_free(from, 14);
+        for (int k = 0; k < 7; k++)
+          void'(a.ctrl.raw_frame((k % 2 == 0) ? lroc_frame::make(`LROC_CODE_BCR, 0) ^ 16'h0002 :
+                                                  lroc_frame::make(4'hC, 10'h1A5),
+                                 a.ctrl.slot_first(slot + k)));
+        f = a.ctrl.trigger_frame(4'b1000, a.ctrl.slot_first(slot + 7));
+        a.ctrl.plan[slot+7].corrupt = 16'h0100;
+        sent_tags++;
+        random_hits(CHIP_A, f - latency, 2);
+        relock = a.ctrl.slot_first(slot + 14);
+        for (int k = 0; k < 3; k++) begin
+          int t;
+          t = relock + 1 + 11 * k;
+          random_hits(CHIP_A, t - latency, 2);
+          random_hits(CHIP_B, t - latency, 2);
+          void'(trig(t));
+          must_release.push_back(t);
+        end
+        from = read(`LROC_REG_CNT_FRAMES, relock + 50, LROC_BROADCAST) + 13;
+        void'(read(`LROC_REG_STATUS, from, LROC_BROADCAST));
+      end
+      default: ;
+    endcase
+  endfunction
+
+  // The ID frame of an access and, in its first data slot, a whole read
+  // addressed elsewhere, which the data slot starts as a new access.
+  function int access_in_slot(int chip, int other, int from);
+    int slot;
+    slot = a.ctrl.find_free(from, 3);
+    void'(a.ctrl.raw_frame(lroc_frame::addressed(`LROC_CODE_REG_WRITE, chip),
+                           a.ctrl.slot_first(slot)));
+    return read(`LROC_REG_LATENCY, a.ctrl.slot_first(slot + 1), other) + 8;
+  endfunction
+
+  // The ID frame of a write and a trigger frame in its first data slot
+  function int trigger_in_slot(int chip, int from);
+    int slot;
+    int t;
+    slot = a.ctrl.find_free(from, 2);
+    void'(a.ctrl.raw_frame(lroc_frame::addressed(`LROC_CODE_REG_WRITE, chip),
+                           a.ctrl.slot_first(slot)));
+    t = a.ctrl.slot_first(slot + 1) + 1;
+    random_hits(CHIP_A, t - latency, 2);
+    random_hits(CHIP_B, t - latency, 2);
+    void'(trig(t));
+    must_release.push_back(t);
+    return t + 12;
+  endfunction
+
+  virtual function void on_crossing(int n);
+    super.on_crossing(n);
+    foreach (must_release[k]) begin
+      if (must_release[k] + LROC_RELEASE_DELAY + 2 != n) continue;
+      for (int chip = 0; chip < 2; chip++) begin
+        lroc_model model;
+        bit        found;
+        model = env_of(chip).model;
+        found = 1'b0;
+        foreach (model.all_triggers[j]) if (model.all_triggers[j].t == must_release[k]) found = 1'b1;
+        if (!found)
+          lroc_report::error($sformatf("chip %s did not execute the trigger for crossing %0d",
+                                       chip_name(chip), must_release[k]));
+      end
+    end
+  endfunction
+
+  virtual function void final_check();
+    int frames[2];
+    for (int chip = 0; chip < 2; chip++) begin
+      frames[chip] = env_of(chip).model.cnt[`LROC_REG_CNT_FRAMES].total();
+      $display("FIGURES chip=%s cnt_frames_model=%0d cnt_frames_read=%0d", chip_name(chip),
+               frames[chip], value_read(chip, `LROC_REG_CNT_FRAMES));
+      expect_true(value_read(chip, `LROC_REG_CNT_FRAMES) == frames[chip],
+                  $sformatf("chip %s CNT_FRAMES %0d, model %0d", chip_name(chip),
+                            value_read(chip, `LROC_REG_CNT_FRAMES), frames[chip]));
+    end
+    expect_true(frames[CHIP_A] == frames[CHIP_B] && frames[CHIP_A] > 0,
+                $sformatf("models count %0d and %0d dropped frames", frames[CHIP_A],
+                          frames[CHIP_B]));
+  endfunction
+endclass
+
+// -----------------------------------------------------------------------------
+// Registry
+// -----------------------------------------------------------------------------
+class lroc_two_tests;
+  static function lroc_two_test create(string name);
+    case (name)
+      "two_config":        begin lroc_two_config t = new; return t; end
+      "two_registers":     begin lroc_two_registers t = new; return t; end
+      "two_request":       begin lroc_two_request t = new; return t; end
+      "two_clear":         begin lroc_two_clear t = new; return t; end
+      "two_inject":        begin lroc_two_inject t = new; return t; end
+      "two_rejoin":        begin lroc_two_rejoin t = new; return t; end
+      "two_chip_id_upset": begin lroc_two_chip_id_upset t = new; return t; end
+      "two_frames":        begin lroc_two_frames t = new; return t; end
+      default:             return null;
+    endcase
+  endfunction
+endclass
