@@ -629,7 +629,7 @@ class lroc_two_rejoin extends lroc_two_test;
         status_before = read(`LROC_REG_STATUS, d, id_of(CHIP_B));
 
         // the first trigger, then traffic again
-        first_trigger = frame_start(status_before + 20);
+        first_trigger = frame_start(status_before + latency + 10);
         random_hits(CHIP_A, first_trigger - latency, 2);
         random_hits(CHIP_B, first_trigger - latency, 2);
         void'(trig(first_trigger));
