@@ -126,7 +126,6 @@ module lroc_tb;
   // verilator lint_off WIDTHCONCAT
   initial disc_i = '0;
   // verilator lint_on WIDTHCONCAT
-  initial chip_id_i = 4'd0;
 
   initial begin
     int unsigned seed;
@@ -143,8 +142,9 @@ module lroc_tb;
       $display("TEST FAILED (unknown test %s)", test_name);
       $fatal(1, "unknown test %s", test_name);
     end
-    env      = new(N_COL, seed);
-    test.env = env;
+    env       = new(N_COL, seed);
+    test.env  = env;
+    chip_id_i = 4'(env.chip_id_pins);
     void'($value$plusargs("OFFSET=%d", env.ctrl.bit_offset));
     $display("test %s, seed %0d, %0d core columns, frame bit offset %0d", test_name, seed, N_COL,
              env.ctrl.bit_offset);
@@ -160,6 +160,7 @@ module lroc_tb;
       cmd_i     <= env.cmd_bits;
       rst_per_n <= env.rst_per_n;
       rst_bx_n  <= env.rst_bx_n;
+      chip_id_i <= 4'(env.chip_id_pins);
       if (env.short_per) fork short_pulse(1'b1); join_none
       if (env.short_bx) fork short_pulse(1'b0); join_none
 
@@ -432,6 +433,7 @@ module lroc_tb;
     case (address)
       `LROC_REG_INJ_DELAY: return {mask[15:12], mask[8:0]};
       `LROC_REG_LUMI_CTRL: return {mask[`LROC_LUMI_K], mask[`LROC_LUMI_EN]};
+      `LROC_REG_CHIP_ID:   return mask[3:0];
       default:             return mask;
     endcase
   endfunction
@@ -463,6 +465,7 @@ module lroc_tb;
       `LROC_REG_PIX_DATA:     `LROC_TB_FLIP_COPIES(u_pix_data)
       `LROC_REG_PIX_CMD:      `LROC_TB_FLIP_COPIES(u_pix_cmd)
       `LROC_REG_LUMI_CTRL:    `LROC_TB_FLIP_COPIES(u_lumi_ctrl)
+      `LROC_REG_CHIP_ID:      `LROC_TB_FLIP_COPIES(u_chip_id)
       default: lroc_report::error($sformatf("no voted register at %h", upset.address));
     endcase
   endtask

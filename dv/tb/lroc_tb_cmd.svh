@@ -275,14 +275,14 @@ class lroc_controller;
   // register.
   function int target(int chip, int address = -1);
     if (chip >= 0) return chip & 15;
-    if (address >= 0 && lroc_frame::line_register(address)) return 15;
-    return rng.chance(1, 2) ? own_id : 15;
+    if (address >= 0 && lroc_frame::line_register(address)) return `LROC_CHIP_ID_ALL;
+    return rng.chance(1, 2) ? own_id : `LROC_CHIP_ID_ALL;
   endfunction
 
   // whether this chip executes a command addressed to chip
   function bit executes(int chip, int address = -1);
-    if (chip != own_id && chip != 15) return 1'b0;
-    return address < 0 || !lroc_frame::line_register(address) || chip == 15;
+    if (chip != own_id && chip != `LROC_CHIP_ID_ALL) return 1'b0;
+    return address < 0 || !lroc_frame::line_register(address) || chip == `LROC_CHIP_ID_ALL;
   endfunction
 
   // ID frame and data frames of an access from a slot on
@@ -303,9 +303,9 @@ class lroc_controller;
       else item.read_part = k;
       case (k)
         0:       begin item.code = code; item.payload = {4'(chip), 6'd0}; end
-        1:       begin item.code = `LROC_CODE_DATA; item.payload = {8'(address), 2'd2}; end
-        2:       begin item.code = `LROC_CODE_DATA; item.payload = {8'(data >> 8), 2'd0}; end
-        default: begin item.code = `LROC_CODE_DATA; item.payload = {8'(data), 2'd1}; end
+        1:       begin item.code = `LROC_CODE_DATA; item.payload = {8'(address), `LROC_INDEX_ADDR}; end
+        2:       begin item.code = `LROC_CODE_DATA; item.payload = {8'(data >> 8), `LROC_INDEX_HIGH}; end
+        default: begin item.code = `LROC_CODE_DATA; item.payload = {8'(data), `LROC_INDEX_LOW}; end
       endcase
       plan[slot+k] = item;
     end
@@ -677,7 +677,11 @@ class lroc_frame_monitor;
 
   // Data frames of a write carry index 2, 0 and 1, that of a read index 2.
   function int expected_index();
-    return (access_step == 0) ? 2 : access_step - 1;
+    case (access_step)
+      0:       return `LROC_INDEX_ADDR;
+      1:       return `LROC_INDEX_HIGH;
+      default: return `LROC_INDEX_LOW;
+    endcase
   endfunction
 
   function void frame_end(int crossing, bit [15:0] frame, longint end_bit);

@@ -462,8 +462,8 @@ class lroc_model;
   // A chip executes an access, read request or clear addressed to its own ID
   // or to 15, and a line-register write only when addressed to 15.
   function bit executes(int chip, int address = -1);
-    if (chip != chip_id && chip != 15) return 1'b0;
-    return address < 0 || !lroc_frame::line_register(address) || chip == 15;
+    if (chip != chip_id && chip != `LROC_CHIP_ID_ALL) return 1'b0;
+    return address < 0 || !lroc_frame::line_register(address) || chip == `LROC_CHIP_ID_ALL;
   endfunction
 
   function int latency();

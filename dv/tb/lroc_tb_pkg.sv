@@ -4,14 +4,6 @@
 `timescale 1ns / 1ps
 `include "lroc_defs.vh"
 
-// names of release 1.3, where the definitions do not carry them yet
-`ifndef LROC_REG_CHIP_ID
-`define LROC_REG_CHIP_ID 8'h37
-`endif
-`ifndef LROC_ST_TAGS_CHECKED
-`define LROC_ST_TAGS_CHECKED 5
-`endif
-
 // The models compute in int and read packed fields into it throughout, so
 // width warnings are waived for the testbench package only.
 // verilator lint_off WIDTHEXPAND

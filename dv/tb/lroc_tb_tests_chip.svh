@@ -271,8 +271,8 @@ endclass
 // -----------------------------------------------------------------------------
 // Aborted accesses addressed to another chip first: a trigger and a BCR in
 // data slots of writes and a bad address frame of a read, which every chip
-// counts. Then random traffic, in automatic and in request mode, with a third
-// of the free frame slots carrying reads, writes, clears and read requests
+// counts. Then random traffic, in automatic and in request mode, in which
+// most free frame slots carry reads, writes, clears and read requests
 // addressed to other chips.
 class lroc_test_chip_foreign_flood extends lroc_test;
   lroc_rng rng;
@@ -323,7 +323,7 @@ class lroc_test_chip_foreign_flood extends lroc_test;
     from = env.read(`LROC_REG_CNT_FRAMES, env.ctrl.slot_first(slot + 2) + 10) + 12;
 
     // traffic, the second half in request mode
-    foreign_traffic(330);
+    foreign_traffic(600);
     h        = from + 20;
     last_hit = h + 4000;
     env.sensor.background(h, last_hit, 1.5e-4, 2.0e-6);
