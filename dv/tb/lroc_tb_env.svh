@@ -405,6 +405,7 @@ class lroc_env;
       monitor.events.delete();
     end
 
+    sb.note_early(n);
     model.step(n);
     if (model.lanes_changed == n) lanes_change(n);
     sb.note_crossing(n);

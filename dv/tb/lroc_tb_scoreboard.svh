@@ -41,6 +41,7 @@ class lroc_scoreboard;
   int        mon_addresses[$];
   int        mon_age_max     = -1;
   int        recent_bunch[int];
+  int        recent_early[int];
   int        recent_status[int];
 
   // hit format of the events received (section 6.6)
@@ -521,7 +522,14 @@ class lroc_scoreboard;
     if (recent_bunch.exists(n - 2 * mon_age_bound)) begin
       recent_bunch.delete(n - 2 * mon_age_bound);
       recent_status.delete(n - 2 * mon_age_bound);
+      recent_early.delete(n - 2 * mon_age_bound);
     end
+  endfunction
+
+  // The order of a sample and a BCR or ORBIT write taking effect in the same
+  // crossing is not specified, so a block may carry the count from before.
+  function void note_early(int n);
+    recent_early[n] = model.bunch(n);
   endfunction
 
   function void restart_monitoring();
@@ -551,7 +559,8 @@ class lroc_scoreboard;
     unknown  = 1'b0;
     for (int c = block.crossing; c >= block.crossing - mon_age_bound; c--) begin
       if (recent_bunch.exists(c) && recent_bunch[c] < 0) unknown = 1'b1;
-      if (recent_bunch.exists(c) && recent_bunch[c] == block.bunch) begin
+      if (recent_bunch.exists(c) && recent_bunch[c] == block.bunch ||
+          recent_early.exists(c) && recent_early[c] == block.bunch) begin
         sample = c;
         break;
       end
