@@ -194,6 +194,7 @@ module lroc_tb2;
       for (int chip = 0; chip < CHIPS; chip++) begin
         rst_per_n[chip] <= env[chip].rst_per_n;
         rst_bx_n[chip]  <= env[chip].rst_bx_n;
+        chip_id[chip]   <= 4'(env[chip].chip_id_pins);
         if (env[chip].short_per) fork short_pulse(chip, 1'b1); join_none
         if (env[chip].short_bx) fork short_pulse(chip, 1'b0); join_none
         if (env[chip].upsets_now.size() > 0)

@@ -206,6 +206,19 @@ package lroc_tb2_pkg;
         hit(chip, rng.below(8 * n_col()), rng.below(192), h, 1 + rng.below(8));
     endfunction
 
+    // four-pixel clusters of one chip in distinct regions, all in crossing h
+    function void region_event(int chip, int h, int regions, int width = 3);
+      bit used[int];
+      for (int k = 0; k < regions; k++) begin
+        int region;
+        do region = rng.below(n_col() * `LROC_REGIONS); while (used.exists(region));
+        used[region] = 1'b1;
+        env_of(chip).sensor.cluster(8 * (region / `LROC_REGIONS) + 2 * (region % `LROC_RCOLS),
+                                    2 * ((region / `LROC_RCOLS) % `LROC_RROWS), h, width, 4);
+      end
+      env_of(chip).note(h + width);
+    endfunction
+
     // -------------------------------------------------------------------------
     // Chip ID upsets
     // -------------------------------------------------------------------------

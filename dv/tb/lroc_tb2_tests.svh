@@ -20,21 +20,46 @@ class lroc_two_config extends lroc_two_test;
   // Events with hits of both chips in every crossing of a four-crossing
   // window, requested from the chip in request mode in a shuffled order.
   // Addressed writes go out at the middle event. Returns the last trigger.
+  //
+  // A column masked by one of the writes drops the entries of events already
+  // tagged, which the model does not follow, so events triggered up to the
+  // mask write take no hits in a newly masked column.
   function int traffic(int from, int request_chip, int writes[$], int targets[$]);
     int t;
     int times[$];
     int tags[$];
+    int mask_at[2];
+    int masked[2];
     t = frame_start(from + latency);
     for (int k = 0; k < events_per_stage; k++) begin
-      for (int chip = 0; chip < 2; chip++)
-        for (int j = 0; j < 4; j++)
-          if (rng.chance(2, 3)) random_hits(chip, t - latency + j, 1 + rng.below(3));
       times.push_back(t);
       tags.push_back(trig(t));
       t += rng.range(14, 30);
     end
-    for (int k = 0; k + 1 < writes.size(); k += 2)
-      void'(write(writes[k], writes[k+1], times[events_per_stage/2], id_of(targets[k/2])));
+
+    mask_at = '{-1000000, -1000000};
+    masked  = '{0, 0};
+    for (int k = 0; k + 1 < writes.size(); k += 2) begin
+      int chip;
+      int d;
+      chip = targets[k/2];
+      d    = write(writes[k], writes[k+1], times[events_per_stage/2], id_of(chip));
+      lroc_report::info($sformatf("write of %h to chip %s takes effect in %0d", writes[k],
+                                  chip_name(chip), d));
+      if (writes[k] == `LROC_REG_COLMASK_LO) begin
+        mask_at[chip] = d;
+        masked[chip]  = writes[k+1] & ~env_of(chip).model.regs[`LROC_REG_COLMASK_LO];
+      end
+    end
+
+    foreach (times[k])
+      for (int chip = 0; chip < 2; chip++) begin
+        int avoid;
+        avoid = (times[k] <= mask_at[chip] + 2) ? masked[chip] : 0;
+        for (int j = 0; j < 4; j++)
+          if (rng.chance(2, 3)) hits_outside(chip, times[k] - latency + j, 1 + rng.below(3), avoid);
+      end
+
     for (int k = 0; k < events_per_stage; k += 2) begin
       int first;
       int from_request;
@@ -44,6 +69,15 @@ class lroc_two_config extends lroc_two_test;
       void'(request(tags[k+1-first], from_request, id_of(request_chip)));
     end
     return times[events_per_stage-1];
+  endfunction
+
+  // random hits in the core columns outside a mask
+  function void hits_outside(int chip, int h, int count, int mask);
+    for (int k = 0; k < count; k++) begin
+      int col;
+      do col = rng.below(8 * n_col()); while (mask[col/8]);
+      hit(chip, col, rng.below(192), h, 1 + rng.below(8));
+    end
   endfunction
 
   virtual function void run_stage(int index, int from);
@@ -125,6 +159,9 @@ class lroc_two_registers extends lroc_two_test;
         void'(write(`LROC_REG_PACK_HOLD, 7, from, id_of(CHIP_A)));
         void'(write(`LROC_REG_PACK_HOLD, 33, from, id_of(CHIP_B)));
         void'(write(`LROC_REG_TIMEOUT, 3000, from, LROC_BROADCAST));
+        // monitoring blocks that compete with register blocks for lane 0
+        void'(write(`LROC_REG_MON_INTERVAL, 20, from, id_of(CHIP_A)));
+        void'(write(`LROC_REG_MON_INTERVAL, 37, from, id_of(CHIP_B)));
       end
       1: begin
         int list[11] = '{`LROC_REG_ID, `LROC_REG_CHIP_ID, `LROC_REG_WINDOW, `LROC_REG_HIT_CAP,
@@ -135,13 +172,14 @@ class lroc_two_registers extends lroc_two_test;
         int t;
         targets = '{id_of(CHIP_A), id_of(CHIP_B), LROC_BROADCAST};
 
-        // traffic under the reads, so that register blocks meet data blocks
+        // traffic under the reads that keeps lane 0 mostly busy, so that
+        // register blocks wait for their service slots
         t = frame_start(from + latency);
         while (t < from + 18 * 3 * 11 + 40) begin
-          random_hits(CHIP_A, t - latency, 1 + rng.below(4));
-          random_hits(CHIP_B, t - latency, 1 + rng.below(4));
+          region_event(CHIP_A, t - latency, rng.range(4, 10));
+          region_event(CHIP_B, t - latency, rng.range(4, 10));
           void'(trig(t));
-          t += rng.range(10, 40);
+          t += rng.range(14, 30);
         end
         foreach (list[k])
           foreach (targets[j]) from = read(list[k], from, targets[j]) + 18 - LROC_CMD_EFFECT;
@@ -150,7 +188,8 @@ class lroc_two_registers extends lroc_two_test;
         // Queues that differ: three reads of A back to back, then a broadcast
         // read that each chip answers from its own queue.
         for (int k = 0; k < 3; k++) from = read(`LROC_REG_PACK_HOLD, from, id_of(CHIP_A)) - 4;
-        void'(read(`LROC_REG_CHIP_ID, from, LROC_BROADCAST));
+        from = read(`LROC_REG_CHIP_ID, from, LROC_BROADCAST);
+        void'(write(`LROC_REG_MON_INTERVAL, 0, from + 40, LROC_BROADCAST));
       end
     endcase
   endfunction
@@ -158,6 +197,7 @@ class lroc_two_registers extends lroc_two_test;
   virtual function void final_check();
     $display("FIGURE register_read_latency_max chip_a=%0d chip_b=%0d bound=40",
              a.sb.reg_spaced_max, b.sb.reg_spaced_max);
+    $display("FIGURES monitoring_blocks chip_a=%0d chip_b=%0d", a.sb.mon_blocks, b.sb.mon_blocks);
     for (int chip = 0; chip < 2; chip++) begin
       lroc_env e;
       e = env_of(chip);
@@ -297,19 +337,6 @@ class lroc_two_clear extends lroc_two_test;
     super.new("two_clear");
     budget = 7000;
     stages = 4;
-  endfunction
-
-  // Four-pixel clusters of one chip in distinct regions, all in crossing h
-  function void region_event(int chip, int h, int regions);
-    bit used[int];
-    for (int k = 0; k < regions; k++) begin
-      int region;
-      do region = rng.below(n_col() * `LROC_REGIONS); while (used.exists(region));
-      used[region] = 1'b1;
-      env_of(chip).sensor.cluster(8 * (region / `LROC_REGIONS) + 2 * (region % `LROC_RCOLS),
-                                  2 * ((region / `LROC_RCOLS) % `LROC_RROWS), h, 3, 4);
-    end
-    env_of(chip).note(h + 3);
   endfunction
 
   // The reading chip auto-reads a large event of tag T, and the clear
@@ -561,17 +588,23 @@ endclass
 // Periphery reset of one chip in mid-traffic and its rejoin
 // -----------------------------------------------------------------------------
 class lroc_two_rejoin extends lroc_two_test;
-  int reset_at;
-  int ready;
-  int access_first;
-  int first_trigger;
-  int status_before;
-  int status_after;
+  // A short orbit, so that the BCR of a rejoin can wait for the line's next
+  // orbit start and find the count of the chip that was not reset at 0.
+  localparam int ORBIT = 200;
+
+  localparam int NEW_ID = 12;
+
+  int reset_at[2];
+  int strap_at = -1;
+  int access_first[2];
+  int first_trigger[2];
+  int status_before[2];
+  int status_after[2];
 
   function new();
     super.new("two_rejoin");
-    budget = 6000;
-    stages = 3;
+    budget = 8000;
+    stages = 4;
   endfunction
 
   function void events(int from, int to);
@@ -585,62 +618,86 @@ class lroc_two_rejoin extends lroc_two_test;
     end
   endfunction
 
-  // A short orbit, so that the BCR of the rejoin can wait for the line's
-  // next orbit start and finds chip A's count at 0.
-  localparam int ORBIT = 200;
+  // Own registers of each chip, written addressed to it
+  function int own_registers(int chip, int from, int id);
+    void'(write(`LROC_REG_WINDOW, chip == CHIP_A ? 1 : 2, from, id));
+    void'(write(`LROC_REG_PACK_HOLD, chip == CHIP_A ? 9 : 12, from, id));
+    return write(`LROC_REG_ORBIT, ORBIT, from, id);
+  endfunction
+
+  // The strap pins of B change while it runs, and B keeps its ID until its
+  // periphery reset.
+  virtual function void on_crossing(int n);
+    super.on_crossing(n);
+    if (n == strap_at) b.strap(NEW_ID);
+  endfunction
+
+  // Traffic, the periphery reset of one chip while events are in flight, and
+  // the rejoin: LATENCY to every chip, the chip's own registers, ECR and a
+  // BCR on the line's orbit start. STATUS of the chip is read before and
+  // after the first trigger that follows.
+  function void reset_and_rejoin(int chip, int from);
+    int e;
+    int d;
+    int f;
+    int ready;
+    int id;
+    reset_at[chip] = from + latency + 200;
+    events(from + latency, reset_at[chip] + 2);
+    id = id_of(chip);
+    if (chip == CHIP_B) begin
+      strap_at = from + latency + 40;
+      void'(write(`LROC_REG_PACK_HOLD, 13, strap_at + 20, id));
+      void'(read(`LROC_REG_CHIP_ID, strap_at + 60, id));
+      id = NEW_ID;
+    end
+    env_of(chip).reset_pulse(1'b1, reset_at[chip], reset_at[chip] + 3);
+    e = reset_at[chip] + 3 + 2;
+
+    // The decoder locks after four syncs from E, so the line holds no frame
+    // from E on until then, and the first access starts at once.
+    ready = a.command_ready(e);
+    a.cancel_frames(e - 4, ready);
+    d = write(`LROC_REG_LATENCY, latency, ready, LROC_BROADCAST);
+    access_first[chip] = a.ctrl.slot_first(a.ctrl.first_slot_from(d - LROC_CMD_EFFECT) - 3);
+    if (access_first[chip] != ready)
+      lroc_report::error($sformatf("test: first access after the reset starts in %0d, not %0d",
+                                   access_first[chip], ready));
+    d = own_registers(chip, d, id);
+    d = command(`LROC_CODE_ECR, d);
+    f = a.ctrl.bcr_crossing + ORBIT * ((d - a.ctrl.bcr_crossing) / ORBIT + 1);
+    d = command(`LROC_CODE_BCR, f);
+    if (d != f + LROC_CMD_EFFECT)
+      lroc_report::error($sformatf("test: BCR frame starts in %0d, not on the orbit start %0d",
+                                   d - LROC_CMD_EFFECT, f));
+    status_before[chip] = read(`LROC_REG_STATUS, d, id);
+
+    first_trigger[chip] = frame_start(status_before[chip] + latency + 10);
+    random_hits(CHIP_A, first_trigger[chip] - latency, 2);
+    random_hits(CHIP_B, first_trigger[chip] - latency, 2);
+    void'(trig(first_trigger[chip]));
+    status_after[chip] = read(`LROC_REG_STATUS, first_trigger[chip] + 6, id);
+    events(status_after[chip] + 4, status_after[chip] + 300);
+    lroc_report::info($sformatf("chip %s reset in %0d, E %0d, first access %0d, BCR %0d, trigger %0d",
+                                chip_name(chip), reset_at[chip], e, access_first[chip], f,
+                                first_trigger[chip]));
+  endfunction
 
   virtual function void run_stage(int index, int from);
     case (index)
       0: begin
         from = setup(30, from);
         void'(write(`LROC_REG_ORBIT, ORBIT, from, LROC_BROADCAST));
-        void'(write(`LROC_REG_WINDOW, 1, from, id_of(CHIP_A)));
-        void'(write(`LROC_REG_WINDOW, 2, from, id_of(CHIP_B)));
-        void'(write(`LROC_REG_PACK_HOLD, 12, from, id_of(CHIP_B)));
+        void'(own_registers(CHIP_A, from, id_of(CHIP_A)));
+        void'(own_registers(CHIP_B, from, id_of(CHIP_B)));
       end
-      1: begin
-        int e;
-        int d;
-        int f;
-        // traffic, and the periphery reset of B while events are in flight
-        reset_at = from + latency + 200;
-        events(from + latency, reset_at + 2);
-        b.reset_pulse(1'b1, reset_at, reset_at + 3);
-        e = reset_at + 3 + 2;
-
-        // The decoder of B locks after four syncs from E, so the line holds
-        // no frame from E on until then, and the first access starts at once.
-        ready = a.command_ready(e);
-        a.cancel_frames(e - 4, ready);
-        d = write(`LROC_REG_LATENCY, latency, ready, LROC_BROADCAST);
-        access_first = a.ctrl.slot_first(a.ctrl.first_slot_from(d - LROC_CMD_EFFECT) - 3);
-        if (access_first != ready)
-          lroc_report::error($sformatf("test: first access after the reset starts in %0d, not %0d",
-                                       access_first, ready));
-        void'(write(`LROC_REG_WINDOW, 2, d, id_of(CHIP_B)));
-        void'(write(`LROC_REG_PACK_HOLD, 12, d, id_of(CHIP_B)));
-        d = write(`LROC_REG_ORBIT, ORBIT, d, id_of(CHIP_B));
-        d = command(`LROC_CODE_ECR, d);
-        f = a.ctrl.bcr_crossing + ORBIT * ((d - a.ctrl.bcr_crossing) / ORBIT + 1);
-        d = command(`LROC_CODE_BCR, f);
-        if (d != f + LROC_CMD_EFFECT)
-          lroc_report::error($sformatf("test: BCR frame starts in %0d, not on the orbit start %0d",
-                                       d - LROC_CMD_EFFECT, f));
-        status_before = read(`LROC_REG_STATUS, d, id_of(CHIP_B));
-
-        // the first trigger, then traffic again
-        first_trigger = frame_start(status_before + latency + 10);
-        random_hits(CHIP_A, first_trigger - latency, 2);
-        random_hits(CHIP_B, first_trigger - latency, 2);
-        void'(trig(first_trigger));
-        status_after = read(`LROC_REG_STATUS, first_trigger + 6, id_of(CHIP_B));
-        events(status_after + 4, status_after + 400);
-        lroc_report::info($sformatf("chip B reset in %0d, E %0d, first access %0d, BCR %0d, trigger %0d",
-                                    reset_at, e, access_first, f, first_trigger));
-      end
+      1: reset_and_rejoin(CHIP_B, from);
+      2: reset_and_rejoin(CHIP_A, from);
       default: begin
-        from = read(`LROC_REG_WINDOW, from, id_of(CHIP_B)) + 13;
-        void'(read(`LROC_REG_PACK_HOLD, from, id_of(CHIP_B)));
+        for (int chip = 0; chip < 2; chip++) begin
+          from = read(`LROC_REG_WINDOW, from, id_of(chip)) + 13;
+          from = read(`LROC_REG_PACK_HOLD, from, id_of(chip)) + 13;
+        end
       end
     endcase
   endfunction
@@ -657,24 +714,28 @@ class lroc_two_rejoin extends lroc_two_test;
   endfunction
 
   virtual function void final_check();
-    bit [15:0] early;
-    bit [15:0] late;
-    early = status_read(CHIP_B, status_before);
-    late  = status_read(CHIP_B, status_after);
-    $display("FIGURES reset=%0d first_access=%0d status_before=%h status_after=%h", reset_at,
-             access_first, early, late);
-    expect_true(!early[`LROC_ST_TAGS_CHECKED] && late[`LROC_ST_TAGS_CHECKED],
-                $sformatf("STATUS bit 5 of B %0d before the first trigger, %0d after",
-                          early[`LROC_ST_TAGS_CHECKED], late[`LROC_ST_TAGS_CHECKED]));
     for (int chip = 0; chip < 2; chip++) begin
-      lroc_env e;
+      bit [15:0] early;
+      bit [15:0] late;
+      lroc_env   e;
+      early = status_read(chip, status_before[chip]);
+      late  = status_read(chip, status_after[chip]);
+      $display("FIGURES chip=%s reset=%0d first_access=%0d status_before=%h status_after=%h",
+               chip_name(chip), reset_at[chip], access_first[chip], early, late);
+      expect_true(!early[`LROC_ST_TAGS_CHECKED] && late[`LROC_ST_TAGS_CHECKED],
+                  $sformatf("STATUS bit 5 of chip %s %0d before the first trigger, %0d after",
+                            chip_name(chip), early[`LROC_ST_TAGS_CHECKED],
+                            late[`LROC_ST_TAGS_CHECKED]));
+
+      // from the first trigger after each rejoin, the counts of the controller
       e = env_of(chip);
       expect_true(e.model.cnt[`LROC_REG_CNT_TAGERR].total() == 0,
                   $sformatf("chip %s counted tag errors", chip_name(chip)));
       foreach (e.model.all_triggers[k]) begin
         lroc_trigger trig;
         trig = e.model.all_triggers[k];
-        if (trig.t < first_trigger || trig.sent == null) continue;
+        if (trig.t < first_trigger[CHIP_B] || trig.sent == null) continue;
+        if (trig.t > reset_at[CHIP_A] && trig.t < first_trigger[CHIP_A]) continue;
         expect_true(trig.tag == trig.sent.tag_sent && trig.evcnt == trig.sent.evcnt &&
                     trig.own_count == 1'b0,
                     $sformatf("chip %s trigger %0d: tag %0d count %0d, controller %0d and %0d",
@@ -682,6 +743,9 @@ class lroc_two_rejoin extends lroc_two_test;
                               trig.sent.evcnt));
       end
     end
+    expect_true(value_read(CHIP_B, `LROC_REG_CHIP_ID) == NEW_ID && id_of(CHIP_B) == NEW_ID,
+                $sformatf("chip B reads CHIP_ID %0d after its reset", value_read(CHIP_B,
+                                                                              `LROC_REG_CHIP_ID)));
     expect_true(value_read(CHIP_A, `LROC_REG_NEXT_TAG) == value_read(CHIP_B, `LROC_REG_NEXT_TAG) &&
                 value_read(CHIP_A, `LROC_REG_EVCNT_LO) == value_read(CHIP_B, `LROC_REG_EVCNT_LO),
                 "tag and event counters of the chips differ at the end");
@@ -752,9 +816,9 @@ class lroc_two_chip_id_upset extends lroc_two_test;
         from = read(`LROC_REG_HIT_CAP, from, id_of(CHIP_A)) + 13;
       end
       2: begin
-        from = addressed_writes(CHIP_B, `LROC_REG_PACK_HOLD, 40, 30, from);
+        from = addressed_writes(CHIP_B, `LROC_REG_TIMEOUT, 1000, 30, from);
         from = addressed_reads(CHIP_B, 6, from);
-        from = read(`LROC_REG_PACK_HOLD, from, id_of(CHIP_B)) + 13;
+        from = read(`LROC_REG_TIMEOUT, from, id_of(CHIP_B)) + 13;
         void'(read(`LROC_REG_HIT_CAP, from, id_of(CHIP_B)));
       end
       3: begin
@@ -779,7 +843,7 @@ class lroc_two_chip_id_upset extends lroc_two_test;
         end
       end
       default: begin
-        from = read(`LROC_REG_PACK_HOLD, from, id_of(CHIP_A)) + 13;
+        from = read(`LROC_REG_TIMEOUT, from, id_of(CHIP_A)) + 13;
         from = read(`LROC_REG_HIT_CAP, from, id_of(CHIP_B)) + 13;
         from = read(`LROC_REG_WINDOW, from, id_of(CHIP_A)) + 13;
         void'(read(`LROC_REG_WINDOW, from, id_of(CHIP_B)));
@@ -788,7 +852,7 @@ class lroc_two_chip_id_upset extends lroc_two_test;
   endfunction
 
   virtual function void end_reads(int from);
-    end_list = '{`LROC_REG_HIT_CAP, `LROC_REG_PACK_HOLD};
+    end_list = '{`LROC_REG_HIT_CAP, `LROC_REG_TIMEOUT};
     super.end_reads(from);
   endfunction
 
@@ -800,8 +864,8 @@ class lroc_two_chip_id_upset extends lroc_two_test;
                             value_read(chip, `LROC_REG_CNT_CORRECT), upsets[chip]));
     expect_true(value_read(CHIP_A, `LROC_REG_HIT_CAP) == 1023 &&
                 value_read(CHIP_B, `LROC_REG_HIT_CAP) == 500 + 29 &&
-                value_read(CHIP_A, `LROC_REG_PACK_HOLD) == 40 + 29 &&
-                value_read(CHIP_B, `LROC_REG_PACK_HOLD) == 20,
+                value_read(CHIP_A, `LROC_REG_TIMEOUT) == 1000 + 29 &&
+                value_read(CHIP_B, `LROC_REG_TIMEOUT) == 4000,
                 "a write reached the wrong chip");
   endfunction
 endclass
@@ -873,8 +937,9 @@ class lroc_two_frames extends lroc_two_test;
           from = broken_access(1'b0, targets[j], 1, lroc_frame::data(8'h02, 1), from);
           // a new access in a data slot: a read in the second slot of a write
           from = access_in_slot(targets[j], targets[(j+1)%3], from);
-          // a trigger in a data slot, executed by both chips
+          // a trigger and a BCR in a data slot, executed by both chips
           from = trigger_in_slot(targets[j], from);
+          from = bcr_in_slot(targets[j], from);
         end
       end
       2: begin
@@ -933,6 +998,16 @@ class lroc_two_frames extends lroc_two_test;
     return t + 12;
   endfunction
 
+  // The ID frame of a read and a BCR in its data slot. The BCR comes at a
+  // bunch count other than 0, so both chips count a bunch error.
+  function int bcr_in_slot(int chip, int from);
+    int slot;
+    slot = a.ctrl.find_free(from, 2);
+    void'(a.ctrl.raw_frame(lroc_frame::addressed(`LROC_CODE_REG_READ, chip),
+                           a.ctrl.slot_first(slot)));
+    return command(`LROC_CODE_BCR, a.ctrl.slot_first(slot + 1)) + 8;
+  endfunction
+
   virtual function void on_crossing(int n);
     super.on_crossing(n);
     foreach (must_release[k]) begin
@@ -950,6 +1025,12 @@ class lroc_two_frames extends lroc_two_test;
     end
   endfunction
 
+  // aborted writes leave PACK_HOLD at its reset value on both chips
+  virtual function void end_reads(int from);
+    end_list = '{`LROC_REG_PACK_HOLD, `LROC_REG_BCNT};
+    super.end_reads(from);
+  endfunction
+
   virtual function void final_check();
     int frames[2];
     for (int chip = 0; chip < 2; chip++) begin
@@ -960,6 +1041,11 @@ class lroc_two_frames extends lroc_two_test;
                   $sformatf("chip %s CNT_FRAMES %0d, model %0d", chip_name(chip),
                             value_read(chip, `LROC_REG_CNT_FRAMES), frames[chip]));
     end
+    expect_true(value_read(CHIP_A, `LROC_REG_PACK_HOLD) == 20 &&
+                value_read(CHIP_B, `LROC_REG_PACK_HOLD) == 20, "an aborted write executed");
+    expect_true(a.model.cnt[`LROC_REG_CNT_BCERR].total() == 3 &&
+                b.model.cnt[`LROC_REG_CNT_BCERR].total() == 3,
+                "BCRs in data slots not executed by both chips");
     expect_true(frames[CHIP_A] == frames[CHIP_B] && frames[CHIP_A] > 0,
                 $sformatf("models count %0d and %0d dropped frames", frames[CHIP_A],
                           frames[CHIP_B]));

@@ -301,11 +301,12 @@ class lroc_controller;
       item.foreign  = foreign;
       if (code == `LROC_CODE_REG_WRITE) item.write_part = k;
       else item.read_part = k;
+      item.code = (k == 0) ? code : `LROC_CODE_DATA;
       case (k)
-        0:       begin item.code = code; item.payload = {4'(chip), 6'd0}; end
-        1:       begin item.code = `LROC_CODE_DATA; item.payload = {8'(address), `LROC_INDEX_ADDR}; end
-        2:       begin item.code = `LROC_CODE_DATA; item.payload = {8'(data >> 8), `LROC_INDEX_HIGH}; end
-        default: begin item.code = `LROC_CODE_DATA; item.payload = {8'(data), `LROC_INDEX_LOW}; end
+        0:       item.payload = {4'(chip), 6'd0};
+        1:       item.payload = {8'(address), `LROC_INDEX_ADDR};
+        2:       item.payload = {8'(data >> 8), `LROC_INDEX_HIGH};
+        default: item.payload = {8'(data), `LROC_INDEX_LOW};
       endcase
       plan[slot+k] = item;
     end
