@@ -772,9 +772,10 @@ class lroc_two_chip_id_upset extends lroc_two_test;
     return a.ctrl.slot_first(a.ctrl.first_slot_from(f) - frames + 1);
   endfunction
 
-  // One copy of the upset chip's ID turned into the other chip's ID, in a
-  // crossing near the ID frame or the last data frame of a write to the
-  // other chip. Offsets and phases go through all 30 pairs.
+  // One copy of the upset chip's ID turned into the other chip's ID, in
+  // crossings 3 to 5 after the ID frame or the last data frame of a write
+  // to the other chip. The 60 writes go through every such crossing and
+  // phase once.
   function int addressed_writes(int upset_chip, int address, int value, int count, int from);
     int target;
     target = 1 - upset_chip;
@@ -782,9 +783,11 @@ class lroc_two_chip_id_upset extends lroc_two_test;
       int d;
       int f;
       int n;
-      d = write(address, value + k, from, id_of(target));
-      f = d - LROC_CMD_EFFECT;
-      n = ((k % 6) < 3) ? access_start(f, 4) + 3 + k % 3 : f + 3 + k % 3;
+      int offset;
+      d      = write(address, value + k, from, id_of(target));
+      f      = d - LROC_CMD_EFFECT;
+      offset = (k / 10) % 6;
+      n      = (offset < 3) ? access_start(f, 4) + 3 + offset : f + offset;
       id_upset(upset_chip, n, k % 10, k % 3, id_of(CHIP_A) ^ id_of(CHIP_B));
       upsets[upset_chip]++;
       writes_done[target]++;
@@ -811,12 +814,12 @@ class lroc_two_chip_id_upset extends lroc_two_test;
         from = setup(30, from);
       end
       1: begin
-        from = addressed_writes(CHIP_A, `LROC_REG_HIT_CAP, 500, 30, from);
+        from = addressed_writes(CHIP_A, `LROC_REG_HIT_CAP, 500, 60, from);
         from = addressed_reads(CHIP_A, 6, from);
         from = read(`LROC_REG_HIT_CAP, from, id_of(CHIP_A)) + 13;
       end
       2: begin
-        from = addressed_writes(CHIP_B, `LROC_REG_TIMEOUT, 1000, 30, from);
+        from = addressed_writes(CHIP_B, `LROC_REG_TIMEOUT, 1000, 60, from);
         from = addressed_reads(CHIP_B, 6, from);
         from = read(`LROC_REG_TIMEOUT, from, id_of(CHIP_B)) + 13;
         void'(read(`LROC_REG_HIT_CAP, from, id_of(CHIP_B)));
@@ -863,8 +866,8 @@ class lroc_two_chip_id_upset extends lroc_two_test;
                   $sformatf("chip %s counted %0d corrections for %0d upsets", chip_name(chip),
                             value_read(chip, `LROC_REG_CNT_CORRECT), upsets[chip]));
     expect_true(value_read(CHIP_A, `LROC_REG_HIT_CAP) == 1023 &&
-                value_read(CHIP_B, `LROC_REG_HIT_CAP) == 500 + 29 &&
-                value_read(CHIP_A, `LROC_REG_TIMEOUT) == 1000 + 29 &&
+                value_read(CHIP_B, `LROC_REG_HIT_CAP) == 500 + 59 &&
+                value_read(CHIP_A, `LROC_REG_TIMEOUT) == 1000 + 59 &&
                 value_read(CHIP_B, `LROC_REG_TIMEOUT) == 4000,
                 "a write reached the wrong chip");
   endfunction
