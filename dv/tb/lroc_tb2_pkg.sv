@@ -109,6 +109,14 @@ package lroc_tb2_pkg;
       rng = new(a.sensor.rng.next());
     endfunction
 
+    // Commands addressed to neither chip in the free frame slots, per
+    // thousand slots, +FOREIGN=N to change the rate
+    function void foreign_traffic(int rate = 150);
+      void'($value$plusargs("FOREIGN=%d", rate));
+      a.ctrl.foreign_rate = rate;
+      if (id_of(1) != LROC_BROADCAST) a.ctrl.other_ids[id_of(1)] = 1'b1;
+    endfunction
+
     function void expect_true(bit condition, string what);
       if (!condition) lroc_report::error({name, ": ", what});
     endfunction
@@ -279,7 +287,12 @@ package lroc_tb2_pkg;
           quiet_since = n;
           phase       = 2;
         end
-        default: if (n >= quiet_since + quiet_length) return 1'b1;
+        default: if (n >= quiet_since + quiet_length) begin
+          if (a.ctrl.foreign_total() > 0)
+            lroc_report::info($sformatf("%0d commands addressed to other chips",
+                                        a.ctrl.foreign_total()));
+          return 1'b1;
+        end
       endcase
       return 1'b0;
     endfunction

@@ -84,6 +84,7 @@ class lroc_two_config extends lroc_two_test;
     case (index)
       0: begin
         from = setup(40, from);
+        foreign_traffic();
         void'(write(`LROC_REG_WINDOW, 1, from, id_of(CHIP_A)));
         void'(write(`LROC_REG_WINDOW, 3, from, id_of(CHIP_B)));
         void'(write(`LROC_REG_MODE, 1, from, id_of(CHIP_A)));
@@ -152,6 +153,7 @@ class lroc_two_registers extends lroc_two_test;
     case (index)
       0: begin
         from = setup(30, from);
+        foreign_traffic();
         void'(write(`LROC_REG_WINDOW, 1, from, id_of(CHIP_A)));
         void'(write(`LROC_REG_WINDOW, 2, from, id_of(CHIP_B)));
         void'(write(`LROC_REG_HIT_CAP, 100, from, id_of(CHIP_A)));
@@ -240,6 +242,7 @@ class lroc_two_request extends lroc_two_test;
     case (index)
       0: begin
         from = setup(20, from);
+        foreign_traffic();
         void'(write(`LROC_REG_MODE, 1, from, LROC_BROADCAST));
         void'(write(`LROC_REG_TIMEOUT, TIMEOUT, from, LROC_BROADCAST));
       end
@@ -404,6 +407,7 @@ class lroc_two_clear extends lroc_two_test;
     case (index)
       0: begin
         from = setup(30, from);
+        foreign_traffic();
         void'(write(`LROC_REG_MODE, 1, from, id_of(CHIP_A)));
         void'(write(`LROC_REG_WINDOW, 3, from, id_of(CHIP_A)));
       end
@@ -1056,6 +1060,82 @@ class lroc_two_frames extends lroc_two_test;
 endclass
 
 // -----------------------------------------------------------------------------
+// A chip strapped to 15 beside an addressed one
+// -----------------------------------------------------------------------------
+// Chip B executes only commands addressed to 15, chip A those addressed to its
+// own ID and to 15.
+class lroc_two_strap15 extends lroc_two_test;
+  localparam int TIMEOUT = 80;
+  localparam int EVENTS  = 8;
+
+  function new();
+    super.new("two_strap15");
+    chip_a = 3;
+    chip_b = 15;
+    budget = 5000;
+    stages = 3;
+  endfunction
+
+  virtual function void run_stage(int index, int from);
+    case (index)
+      0: begin
+        from = setup(30, from);
+        foreign_traffic();
+        void'(write(`LROC_REG_MODE, 1, from, LROC_BROADCAST));
+        void'(write(`LROC_REG_TIMEOUT, TIMEOUT, from, LROC_BROADCAST));
+        void'(write(`LROC_REG_WINDOW, 2, from, LROC_BROADCAST));
+        void'(write(`LROC_REG_WINDOW, 0, from, id_of(CHIP_A)));
+        void'(write(`LROC_REG_HIT_CAP, 300, from, 7));
+      end
+      1: begin
+        // requests to 15 read both chips, and those to A leave B's events to
+        // time out
+        int t;
+        int tags[EVENTS];
+        int times[EVENTS];
+        t = frame_start(from + latency);
+        for (int k = 0; k < EVENTS; k++) begin
+          random_hits(CHIP_A, t - latency, 1 + rng.below(3));
+          for (int j = 0; j < 3; j++) random_hits(CHIP_B, t - latency + j, 1 + rng.below(2));
+          times[k] = t;
+          tags[k]  = trig(t);
+          t = frame_start(t + rng.range(12, 24));
+        end
+        for (int k = 0; k < EVENTS; k++)
+          void'(request(tags[k], times[k] + 12, (k % 2 == 0) ? LROC_BROADCAST : id_of(CHIP_A)));
+        // a clear of A while B still holds Tagged events that must time out
+        void'(clear(times[EVENTS-1] + 50, id_of(CHIP_A)));
+        from = times[EVENTS-1] + 70;
+        from = read(`LROC_REG_CHIP_ID, from, id_of(CHIP_A)) + 13;
+        from = read(`LROC_REG_WINDOW, from, LROC_BROADCAST) + 13;
+        void'(read(`LROC_REG_HIT_CAP, from, 7));
+      end
+      default: begin
+        from = read(`LROC_REG_CNT_TIMEOUT, from, LROC_BROADCAST) + 13;
+        void'(read(`LROC_REG_HIT_CAP, from, LROC_BROADCAST));
+      end
+    endcase
+  endfunction
+
+  virtual function void final_check();
+    expect_true(a.model.cnt[`LROC_REG_CNT_TIMEOUT].total() == 0 &&
+                b.model.cnt[`LROC_REG_CNT_TIMEOUT].total() == EVENTS / 2,
+                $sformatf("timeouts: chip A %0d, chip B %0d",
+                          a.model.cnt[`LROC_REG_CNT_TIMEOUT].total(),
+                          b.model.cnt[`LROC_REG_CNT_TIMEOUT].total()));
+    expect_true(a.sb.events_checked == EVENTS && b.sb.events_checked == EVENTS / 2,
+                $sformatf("events: chip A %0d, chip B %0d", a.sb.events_checked,
+                          b.sb.events_checked));
+    expect_true(value_read(CHIP_B, `LROC_REG_CHIP_ID) == 15 &&
+                value_read(CHIP_A, `LROC_REG_WINDOW) == 0 &&
+                value_read(CHIP_B, `LROC_REG_WINDOW) == 2 &&
+                value_read(CHIP_A, `LROC_REG_HIT_CAP) == 1023 &&
+                value_read(CHIP_B, `LROC_REG_HIT_CAP) == 1023,
+                "registers of the chip strapped to 15");
+  endfunction
+endclass
+
+// -----------------------------------------------------------------------------
 // Registry
 // -----------------------------------------------------------------------------
 class lroc_two_tests;
@@ -1069,6 +1149,7 @@ class lroc_two_tests;
       "two_rejoin":        begin lroc_two_rejoin t = new; return t; end
       "two_chip_id_upset": begin lroc_two_chip_id_upset t = new; return t; end
       "two_frames":        begin lroc_two_frames t = new; return t; end
+      "two_strap15":       begin lroc_two_strap15 t = new; return t; end
       default:             return null;
     endcase
   endfunction
