@@ -1136,6 +1136,83 @@ class lroc_two_strap15 extends lroc_two_test;
 endclass
 
 // -----------------------------------------------------------------------------
+// Random traffic with addressed requests, clears, writes and reads
+// -----------------------------------------------------------------------------
+// Chip A reads in request mode and leaves about a third of its events to
+// time out, and chip B reads in automatic mode. Clears, window writes and
+// reads go to either chip or to both, and line-register writes to one chip.
+class lroc_two_random extends lroc_two_test;
+  int crossings = 8000;
+
+  function new();
+    super.new("two_random");
+    budget = 30000;
+    stages = 2;
+  endfunction
+
+  virtual function void run_stage(int index, int from);
+    case (index)
+      0: begin
+        from = setup(60, from);
+        foreign_traffic();
+        void'(write(`LROC_REG_MODE, 1, from, id_of(CHIP_A)));
+        void'(write(`LROC_REG_TIMEOUT, 150, from, LROC_BROADCAST));
+        void'(write(`LROC_REG_WINDOW, rng.below(4), from, id_of(CHIP_A)));
+        void'(write(`LROC_REG_WINDOW, rng.below(4), from, id_of(CHIP_B)));
+        void'(write(`LROC_REG_LANES, rng.below(4), from, id_of(CHIP_B)));
+      end
+      default: begin
+        int t;
+        int last;
+        int times[$];
+        int tags[$];
+        int reads[6] = '{`LROC_REG_STATUS, `LROC_REG_NEXT_TAG, `LROC_REG_EVCNT_LO,
+                         `LROC_REG_WINDOW, `LROC_REG_CNT_TIMEOUT, `LROC_REG_CNT_REQERR};
+        int line[4] = '{`LROC_REG_LATENCY, `LROC_REG_INJ_CTRL, `LROC_REG_INJ_DELAY,
+                        `LROC_REG_INJ_WIDTH};
+        void'($value$plusargs("CROSSINGS=%d", crossings));
+        last = from + crossings;
+        t    = frame_start(from + latency);
+        while (t < last) begin
+          for (int j = 0; j < 4; j++) begin
+            if (rng.chance(1, 2)) random_hits(CHIP_A, t - latency + j, 1 + rng.below(3));
+            if (rng.chance(1, 2)) random_hits(CHIP_B, t - latency + j, 1 + rng.below(3));
+          end
+          times.push_back(t);
+          tags.push_back(trig(t));
+          t += rng.exp_gap(20.0);
+        end
+        foreach (times[k])
+          if (rng.chance(2, 3))
+            void'(request(tags[k], times[k] + 10 + rng.below(90), id_of(CHIP_A)));
+        for (int c = from + 200; c < last; c += rng.range(200, 600)) begin
+          int chip;
+          chip = rng.chance(1, 3) ? LROC_BROADCAST : id_of(rng.below(2));
+          case (rng.below(4))
+            0: void'(clear(c, chip));
+            1: void'(write(`LROC_REG_WINDOW, rng.below(4), c, chip));
+            2: void'(read(reads[rng.below(6)], c, chip));
+            default: void'(write(line[rng.below(4)], rng.below(512), c, id_of(rng.below(2))));
+          endcase
+        end
+      end
+    endcase
+  endfunction
+
+  virtual function void final_check();
+    for (int chip = 0; chip < 2; chip++)
+      $display("FIGURES chip=%s events=%0d timeouts=%0d refused_requests=%0d lost=%0d",
+               chip_name(chip), env_of(chip).sb.events_checked,
+               env_of(chip).model.cnt[`LROC_REG_CNT_TIMEOUT].total(),
+               env_of(chip).model.cnt[`LROC_REG_CNT_REQERR].total(),
+               env_of(chip).model.cnt[`LROC_REG_CNT_LOST].total());
+    expect_true(a.model.cnt[`LROC_REG_CNT_TIMEOUT].total() > 0 &&
+                b.model.cnt[`LROC_REG_CNT_TIMEOUT].total() == 0,
+                "timeouts on the chip in request mode only");
+  endfunction
+endclass
+
+// -----------------------------------------------------------------------------
 // Registry
 // -----------------------------------------------------------------------------
 class lroc_two_tests;
@@ -1150,6 +1227,7 @@ class lroc_two_tests;
       "two_chip_id_upset": begin lroc_two_chip_id_upset t = new; return t; end
       "two_frames":        begin lroc_two_frames t = new; return t; end
       "two_strap15":       begin lroc_two_strap15 t = new; return t; end
+      "two_random":        begin lroc_two_random t = new; return t; end
       default:             return null;
     endcase
   endfunction
