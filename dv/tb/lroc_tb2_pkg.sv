@@ -42,16 +42,16 @@ package lroc_tb2_pkg;
     string        name;
     lroc_env      a;
     lroc_env      b;
-    int           chip_a       = 5;
-    int           chip_b       = 10;
-    int           budget       = 20000;
-    int           latency      = 40;
-    int           phase        = 0;
-    int           quiet_since  = -1;
-    int           quiet_length = 60;
-    int           sent_tags    = 0;
-    int           stage        = 0;
-    int           stages       = 1;
+    int           chip_a        = 5;
+    int           chip_b        = 10;
+    int           budget        = 20000;
+    int           latency       = 40;
+    int           phase         = 0;
+    int           quiet_since   = -1;
+    int           quiet_length  = 60;
+    int           sent_tags     = 0;
+    int           stage         = 0;
+    int           stages        = 1;
     int           planned_until = 0;
     int           pulses_seen[2];
     lroc_id_upset id_upsets[$];
@@ -59,7 +59,7 @@ package lroc_tb2_pkg;
 
     // end-of-test reads of both chips
     int           end_list[$];
-    int           end_spacing  = 18;
+    int           end_spacing   = 18;
 
     function new(string name);
       this.name = name;
