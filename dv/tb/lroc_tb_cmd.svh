@@ -632,6 +632,7 @@ class lroc_frame_monitor;
   int               bad_run     = 0;
   int               dropped     = 0;
   int               fresh_bits  = 0;
+  int               search_from = 0;
 
   // register access in progress (sections 4.3 and 4.4): its code, the data
   // frames taken so far, and its fields
@@ -650,6 +651,7 @@ class lroc_frame_monitor;
     access_code = 0;
     shift       = 0;
     fresh_bits  = 0;
+    search_from = 0;
   endfunction
 
   // bit_count is the absolute stream position after the bit, so frames keep
@@ -660,7 +662,8 @@ class lroc_frame_monitor;
       bit_count = 4 * longint'(crossing) + (4 - i);
       fresh_bits++;
       if (!locked) begin
-        if (shift == `LROC_SYNC_FRAME && fresh_bits >= 16) begin
+        if (shift == `LROC_SYNC_FRAME && fresh_bits >= 16 &&
+            int'((bit_count - 16) / 4) >= search_from) begin
           if (bit_count - last_sync == 16) sync_run++;
           else sync_run = 1;
           last_sync = bit_count;
@@ -705,9 +708,14 @@ class lroc_frame_monitor;
       dropped++;
       bad_run++;
       add(first, frame, "bad");
+      // The search starts again with the frames that begin after the first
+      // crossing of this frame, which may overlap it (section 4.2).
       if (bad_run == `LROC_UNLOCK_BAD) begin
         dropped++;
         restart();
+        shift       = frame;
+        fresh_bits  = 16;
+        search_from = first + 1;
         add(first, frame, "unlock");
       end
       return;
