@@ -1576,3 +1576,22 @@ The tree-format first-row run (``target_tree_first_row``) fills the first region
 in all four regions at all four offsets of a four-crossing window, 16 hit words that drain over 16
 crossings. A stress run fails with fewer than 300 losses, 100 regions with losses or 20 columns with
 losses (both columns on the two-column build), so a quiet run cannot pass.
+
+9.6 Chip addressing in the testbench
+------------------------------------
+
+The top-level environment takes the chip ID of its chip from ``+CHIP_ID``, or from the seed modulo 16,
+and drives ``chip_id_i`` with it. Its controller addresses every register access, read request and
+clear to the chip's own ID or to 15, drawn at random, and line-register writes always to 15. The
+random tests, the target runs and the stress runs also send read requests, clears, reads and writes
+addressed to other IDs into free frame slots, about 30 in every thousand, and the model must predict
+that none of them changes anything. Directed tests keep their frame plans and send none.
+
+The two-chip testbench (``lroc_tb2``, ``dv/tb/tb_two.f``) holds two two-column tops with their own
+chip IDs on one ``cmd_i``. Each chip has its own sensor model, lane receivers, reference model and
+scoreboard. The environment of chip A drives the line, and that of chip B takes each crossing's
+command bits and frames from it, so both models decode the same frames by their own IDs. A periphery
+reset of one chip leaves the controller's counts alone, so the model of that chip must predict the
+rejoin of interface section 4.6. Verilator keeps one class for both ``lroc_top`` instances, so the
+two-chip model costs about as much to build as the two-column model. Tests that need only one chip
+run on the two-column model.
