@@ -5,12 +5,13 @@ tracker. The 192 by 256 pixels are grouped in 2x2 regions that share a six-entry
 in their region for a trigger latency of up to 500 bunch crossings. Triggered hits are drained column
 by column into end-of-column FIFOs, and the event builder sends each event, in request order, on one
 to four scrambled 64b/66b-style lanes. The chip also counts region hits per bunch crossing for the
-luminosity measurement. The design is Verilog-2005 and the testbench is SystemVerilog.
+luminosity measurement, and several chips can share one command line, each addressed by the chip ID
+of its strap pins. The design is Verilog-2005 and the testbench is SystemVerilog.
 
 ## Block diagram
 
 ```
-         cmd_i, 4 bits per crossing                                lane_o, 4 x 32 bits per crossing
+         cmd_i, 4 bits per crossing, chip_id_i                     lane_o, 4 x 32 bits per crossing
                 |                                                               ^
                 v                                                               |
  +------------+ +----------+ triggers, requests +-----------+ +----------+ +--------+ +-----------+
@@ -38,7 +39,8 @@ The main features are listed below.
 
 - 32 core columns of 4 by 96 regions, each region with synchronizers, leading-edge grouping, 4-bit ToT per pixel with an overflow code, pixel mask, injection enable and 5-bit trim.
 - Region buffers of six entries with a 9-bit stamp counter, one expiry subtractor, tagging from a 1- to 4-crossing tag bus, drain, drops and counted overflow.
-- Command decoder with sync search over 16 bit offsets, lock hysteresis, parity and multi-frame register writes.
+- Command decoder with sync search over 16 bit offsets, lock hysteresis, parity and multi-frame register writes and reads.
+- Chip-ID addressing on a shared command line: a 4-bit ID from strap pins, taken at the end of a periphery reset into a voted register, addresses read requests, clears and register accesses to one chip (IDs 0 to 14) or to every chip (15). Triggers, BCR, ECR and injection stay broadcast, the registers that decide automatic injection triggers are written only by ID 15, register blocks carry the chip ID, and the first trigger after a periphery reset brings the chip's tag counter back in step with the line.
 - Trigger table with 64 slots (Free, Pending, Tagged, Requested, Reading, Dropping), tag check and adoption, busy, automatic and request modes, timeout, clear, hit-cap drop and matrix-reset recovery.
 - Event builder with column-order merge, row-delta addresses, ToT of fired pixels only, hit cap, back-to-back packing with a hold, and a trailer that repeats the header's identifiers.
 - Two hit formats, chosen by a voted bit of `MODE` and flagged in every header: region records, and binary-tree records that carry one region row of a core column (2 by 8 pixels) per window offset.
