@@ -30,6 +30,7 @@ gold-match rst_bx_in
 gold-match phase_start
 gold-match s_trig_valid
 gold-match s_trig_tag
+gold-match s_trig_first
 gold-match s_req_valid
 gold-match s_req_tag
 gold-match clear
