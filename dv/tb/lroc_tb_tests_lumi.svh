@@ -185,8 +185,8 @@ virtual class lroc_lumi_test extends lroc_injection_test;
     for (int tries = 0; tries < 4000 && at != LROC_NEVER; tries++) begin
       int slot;
       int w;
-      slot = env.ctrl.find_free(from, 3);
-      w    = env.ctrl.slot_first(slot + 2) + LROC_CMD_EFFECT;
+      slot = env.ctrl.find_free(from, 4);
+      w    = env.ctrl.slot_first(slot + 3) + LROC_CMD_EFFECT;
       if (env.model.lumi.bunch(w + at) == 0) break;
       from = env.ctrl.slot_first(slot) + 1;
     end
@@ -289,8 +289,8 @@ class lroc_test_lumi_latency extends lroc_lumi_test;
       end
       1: if (nibbles_ended() >= 1 && nibble_age(n) > 8 * orbit) begin
         int slot;
-        slot    = env.ctrl.find_free(n + 80, 3);
-        written = env.ctrl.slot_first(slot + 2) + LROC_CMD_EFFECT;
+        slot    = env.ctrl.find_free(n + 80, 4);
+        written = env.ctrl.slot_first(slot + 3) + LROC_CMD_EFFECT;
         blackout(n, written + 60);
         void'(env.write(`LROC_REG_LATENCY, `LROC_LATENCY_MAX, n + 80));
         latency = `LROC_LATENCY_MAX;
@@ -756,8 +756,8 @@ class lroc_test_lumi_lanes extends lroc_lumi_test;
         // LANES is written with no event in the table
         int slot;
         int w;
-        slot = env.ctrl.find_free(n + 200, 3);
-        w    = env.ctrl.slot_first(slot + 2) + LROC_CMD_EFFECT;
+        slot = env.ctrl.find_free(n + 200, 4);
+        w    = env.ctrl.slot_first(slot + 3) + LROC_CMD_EFFECT;
         blackout(n, w + 30);
         void'(env.write(`LROC_REG_LANES, (step < 4) ? step : 0, n + 200));
         step++;
@@ -862,6 +862,12 @@ class lroc_test_lumi_read_edges extends lroc_lumi_test;
     nibbles = 3;
   endfunction
 
+  // directed reads on exact crossings, so no foreign frame may take a slot
+  virtual function void run_stage(int index, int from);
+    super.run_stage(index, from);
+    env.ctrl.foreign_rate = 0;
+  endfunction
+
   function void enable_at(int n, int at);
     int w;
     w           = enable(n + 1, at);
@@ -885,13 +891,17 @@ class lroc_test_lumi_read_edges extends lroc_lumi_test;
       first = (env.model.lumi.nib == null) ? 0 : edges % 2;
       order[first]     = `LROC_REG_LUMI_STATUS;
       order[1 - first] = `LROC_REG_LUMI_NIBBLE;
+      // A read is an ID frame and an address frame, and takes effect with
+      // the second, so the pair goes in the two slots before r.
       foreach (order[j]) begin
         int r;
         int slot;
-        r    = h + edge_offset + 4 * j;
-        slot = env.ctrl.first_slot_from(r - LROC_CMD_EFFECT);
-        if (env.ctrl.slot_first(slot) + LROC_CMD_EFFECT != r || !env.ctrl.slot_free(slot)) continue;
-        void'(env.read(order[j], r - LROC_CMD_EFFECT));
+        r    = h + edge_offset + 8 * j;
+        slot = env.ctrl.first_slot_from(r - LROC_CMD_EFFECT - 4);
+        if (env.ctrl.slot_first(slot + 1) + LROC_CMD_EFFECT != r || !env.ctrl.slot_free(slot) ||
+            !env.ctrl.slot_free(slot + 1))
+          continue;
+        void'(env.read(order[j], env.ctrl.slot_first(slot)));
         if (j == 0) edge_reads++;
       end
     end
