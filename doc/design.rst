@@ -1557,17 +1557,14 @@ starts a job only while its peak and those of the running jobs fit in nine tenth
 9.4 CPU budget
 --------------
 
-The whole ``bash .ci/run`` must fit 9,600 s of CPU time on the slowest machine of this kind, which
-is 80 minutes on two cores. Its CPU time is measured on the machine at hand, as the sum of the CPU
-time of every build, run, proof and planted fault, and scaled to the slow machine by the reference
-runs ``ccol_random_1``, ``target_busy`` and ``target_trailer`` of release 1.1, whose CPU times on that
-machine are known. The README gives both figures.
-
-The CPU time of ``bash .ci/run`` is the user and system time of all its processes. The reference
-runs took 272 s, 748 s and 1,456 s on the slow machine, and 174 s, 406 s and 747 s on the 8-core
-machine of the README's figures, where they ran side by side from the models that ``make test`` built
-on the release 1.1 RTL. The slow machine is therefore 1.57, 1.84 and 1.95 times slower, and CPU times
-are scaled by the geometric mean of the three, 1.78.
+The whole ``bash .ci/run`` must fit 10,800 s of CPU time on the slowest machine of this kind, which is
+90 minutes on two cores. Its CPU time is the user and system time of all its processes, measured on
+the machine at hand and scaled to the slow machine group by group, because the two machines differ
+most on the full-matrix model. The slow machine ran release 1.2's ``target_trailer`` in 843 s and
+``ccol_random_1`` in 192 s, and its full-matrix, core column bench and two-column builds in 619 s,
+565 s and 419 s. The 8-core machine of the README's figures ran the same in 417 s, 174 s, 461 s,
+409 s and 327 s. Full-matrix runs are therefore scaled by 2.02, builds by 1.34, and every other run,
+proof and planted fault by 1.10. The README gives both figures.
 
 9.5 Target runs
 ---------------

@@ -84,25 +84,26 @@ from the trigger crossing. The figures come from the CI run given below.
 |---|---|---|---|
 | First block, lane idle, automatic mode, design occupancy | 16 crossings or fewer | 10 crossings at most (40 events) | `target_first_block_auto1` |
 | First block, lane idle, automatic mode, three times design occupancy | 16 crossings or fewer | 10 | `target_first_block_auto3` |
-| First block, lane idle, request mode, design occupancy | 16 crossings or fewer | 6 | `target_first_block_req1` |
-| First block, lane idle, request mode, three times design occupancy | 16 crossings or fewer | 6 | `target_first_block_req3` |
-| Trailer after its trigger, 2,000 triggers at 1 MHz Poisson, one-crossing windows, one lane | 80 crossings or fewer | 37 crossings at most | `target_trailer` |
-| Hit loss at design occupancy (same run) | none | none, 7,436 hits read out and compared | `target_trailer` |
+| First block, lane idle, request mode, design occupancy | 16 crossings or fewer | 7 | `target_first_block_req1` |
+| First block, lane idle, request mode, three times design occupancy | 16 crossings or fewer | 7 | `target_first_block_req3` |
+| Trailer after its trigger, 2,000 triggers or more at 1 MHz Poisson, one-crossing windows, one lane, luminosity counting on | 80 crossings or fewer | 39 crossings at most over 2,864 triggers | `target_trailer` |
+| Hit loss at design occupancy (same run) | none | none, 10,641 hits read out and compared | `target_trailer` |
 | Region-overflow counts at three times design occupancy, 500 triggers | equal to the model's | 2 on the chip, 2 in the model, equal in every column | `target_overflow` |
 | Region-overflow counts at 16 times design occupancy, latency 500, 30 triggers at 1 MHz, two lanes | equal to the model's | 1,203 on the chip, 1,203 in the model, equal in every column, losses in 32 columns and 827 regions, 30 events with 1,763 hits compared | `stress_overflow` |
 | Region-overflow counts on two core columns at 80 times design occupancy, latency 100, 50 triggers | equal to the model's | 561 on the chip, 561 in the model, equal in both columns, losses in 323 regions, 50 events with 894 hits compared | `stress_overflow_col2` |
 | Busy at twice design occupancy, four-crossing windows, two lanes, 1,000 triggers at 1 MHz | no crossing with `busy_o` high | none | `target_busy` |
 | Column stalls with 63 events queued at twice design occupancy, four-crossing windows, request mode | none (a counted backstop) | none, 1,793 hits in 63 events | `target_queue` |
-| Mean one-crossing event at design occupancy | under 200 bits | 170.4 bits of records with sync headers, 188.9 bits sent with padding at the default hold, 14.8% of one lane at 1 MHz | `target_trailer` |
-| Luminosity nibble, full 3,564-bunch orbit, k = 4, design occupancy, 1 MHz Poisson triggers, one-crossing windows, one lane | every bin equal to the model's, no nibble extended, no trailer later than 80 crossings | nibble 0 (16 orbits) equal in all 3,564 bins, 208,896 counts, not extended, read out in 29,404 crossings; trailers 37 crossings at most over 2,157 events | `target_lumi` |
+| Mean one-crossing event at design occupancy (same run) | under 200 bits | 170.3 bits of records with sync headers, 188.5 bits sent with padding at the default hold, 14.7% of one lane at 1 MHz | `target_trailer` |
+| Luminosity in the same run, full 3,564-bunch orbit, k = 4 | every bin equal to the model's, no nibble extended, through the swap after nibble 0's readout | nibble 0 (16 orbits) equal in all 3,564 bins, 210,193 counts, read out in 29,404 crossings, not extended; nibble 1's header number 1, 16 orbits, not extended | `target_trailer` |
+| Register-read latency, two chips on one line, lane 0 shared with monitoring blocks | 40 crossings or fewer | 33 crossings on one chip, 18 on the other | `two_registers` |
 
 The same targets in the tree format (`MODE` bit 1) are measured on seeds of their own.
 
 | Quantity, tree format | Target | Measured | Test |
 |---|---|---|---|
-| First block, lane idle, automatic mode, design occupancy | 16 crossings or fewer | 11 crossings at most (40 events) | `target_tree_first_block_auto1` |
+| First block, lane idle, automatic mode, design occupancy | 16 crossings or fewer | 12 crossings at most (40 events) | `target_tree_first_block_auto1` |
 | First block, lane idle, automatic mode, three times design occupancy | 16 crossings or fewer | 11 | `target_tree_first_block_auto3` |
-| First block, lane idle, request mode, design occupancy | 16 crossings or fewer | 8 | `target_tree_first_block_req1` |
+| First block, lane idle, request mode, design occupancy | 16 crossings or fewer | 7 | `target_tree_first_block_req1` |
 | First block, lane idle, request mode, three times design occupancy | 16 crossings or fewer | 8 | `target_tree_first_block_req3` |
 | First block with a 16-word first row, four-crossing windows | 16 crossings or fewer | 14 (20 events) | `target_tree_first_row` |
 | Trailer after its trigger, 2,000 triggers at 1 MHz Poisson, one-crossing windows, one lane | 80 crossings or fewer | 41 crossings at most | `target_tree_trailer` |
@@ -110,25 +111,25 @@ The same targets in the tree format (`MODE` bit 1) are measured on seeds of thei
 | Mean one-crossing event at design occupancy | under 200 bits | 168.7 bits of records with sync headers, 186.6 bits sent with padding at the default hold, 14.6% of one lane at 1 MHz | `target_tree_trailer` |
 
 At three times design occupancy the mean one-crossing event, records with their sync headers, is
-343.1 bits over 500 events in the region format (`target_overflow`) and 333.1 bits over 40 events in
+343.1 bits over 500 events in the region format (`target_overflow`) and 321.2 bits over 40 events in
 the tree format (`target_tree_first_block_auto3`).
 
 ### Synthesis
 
 `make synth` synthesizes the region, the core column and the chip at the slow corner of ASAP7 (RVT,
 SS) with `clk_per` at 400 MHz and `clk_bx` at 40 MHz. The two luminosity banks are the platform's RAM
-macro `fakeram7_2048x39`. The figures below come from commit `a2dc358`, whose RTL is that of this
+macro `fakeram7_2048x39`. The figures below come from commit `bc5de49`, whose RTL is that of this
 README's commit.
 
 | Clock | Worst setup slack | Run | Path |
 |---|---|---|---|
-| `clk_per` (2,500 ps) | +115.6 ps | chip | trigger table event count base to the released event count, 43 levels |
+| `clk_per` (2,500 ps) | +73.0 ps | chip | builder's column pointer to an end-of-column FIFO's marker head, 33 levels |
 | `clk_bx` (25,000 ps) | +206.1 ps | core column | control word port to the column base's hit counter |
 | `clk_per`, out of a RAM macro | +2,139.9 ps | chip | bank read data to the readout FIFO |
 | `clk_per`, into a RAM macro | +1,703.0 ps | chip | sweep state to the address pins |
 
 The cell area per unit is given below. The two macros are 6,707.7 um2 of `lroc_lumi`. The netlist
-check of `make synth` finds 534 copy flops for the 178 bits of the 19 voted registers.
+check of `make synth` finds 546 copy flops for the 182 bits of the 20 voted registers.
 
 | Unit | Instances | Area each (um2) | Total (um2) |
 |---|---|---|---|
@@ -136,15 +137,15 @@ check of `make synth` finds 534 copy flops for the 178 bits of the 19 voted regi
 | `lroc_ccol` without regions | 32 | 2,126.1 | 68,036 |
 | `lroc_eoc` | 32 | 3,298.4 | 105,548 |
 | `lroc_lumi` with its two RAM macros | 1 | 6,990.0 | 6,990 |
-| `lroc_trig` | 1 | 4,003.4 | 4,003 |
-| `lroc_evb` with `lroc_evb_tree` | 1 | 1,496.5 | 1,497 |
-| `lroc_lane` | 4 | 329.0 | 1,316 |
-| `lroc_mon` | 1 | 863.7 | 864 |
-| `lroc_cfg` | 1 | 407.2 | 407 |
+| `lroc_trig` | 1 | 4,002.8 | 4,003 |
+| `lroc_evb` with `lroc_evb_tree` | 1 | 1,497.8 | 1,498 |
+| `lroc_lane` | 4 | 329.3 | 1,317 |
+| `lroc_mon` | 1 | 855.9 | 856 |
+| `lroc_cfg` | 1 | 414.9 | 415 |
 | `lroc_lumi_sum` | 1 | 297.0 | 297 |
-| `lroc_cmd` | 1 | 93.4 | 93 |
-| `lroc_stripe`, `lroc_phase`, `lroc_rst`, top-level cells | 1 each | | 32 |
-| Whole chip | | | 2,399,547 |
+| `lroc_cmd` | 1 | 98.6 | 99 |
+| `lroc_stripe`, `lroc_phase`, `lroc_rst`, top-level cells | 1 each | | 36 |
+| Whole chip | | | 2,399,558 |
 
 ### Protocol models and proofs
 
@@ -169,34 +170,33 @@ document, section 5.
 
 `make pnr` lays out the two-column build as three blocks, the region, the core column and the
 periphery, and times each at WC and BC after routing (design document, section 7). The last
-layout of each block is given below, with slacks in ps. The region's RTL is the same in all three
-commits, and the periphery's RTL is that of this README's commit.
+layout of each block is given below, with slacks in ps. The region's and the core column's RTL has
+not changed since their layouts, and the periphery's RTL is that of this README's commit.
 
 | Block | Commit | Cells | Die (um) | Routed nets | Router violations | Setup WC | Setup BC | Hold WC | Hold BC |
 |---|---|---|---|---|---|---|---|---|---|
 | Region | `8c65077` | 1,363 | 23.0 x 23.0 | 1,604 of 1,604 | 0 | +1,411.8 | +1,458.1 | +58.1 | +27.2 |
 | Core column | `fbfef30` | 15,928 and 384 regions | 470.0 x 702.0 | 169,078 of 169,078 | 0 | +88.0 | +299.6 | +17.6 | +26.1 |
-| Periphery | `a2dc358` | 95,266 and 2 RAM macros | 230.3 x 230.3 | 100,683 of 100,683 | 0 | +21.7 | +252.1 | +56.7 | +19.7 |
+| Periphery | `bc5de49` | 95,397 synthesized, 2 RAM macros among them | 230.3 x 230.3 | 102,459 of 102,459 | 0 | +42.7 | +258.2 | +49.7 | +20.0 |
 
-`make pnr-equiv` proved all three routed blocks equal to their RTL on commit `e6a1d82`: the region
-(1,517 cells, 3 s), the core column of `fbfef30` (140,610 cells, 397 s) and the periphery of `a2dc358`
-(100,238 cells, 78 s).
+`make pnr-equiv` proved the routed region (1,517 cells, 3 s) and core column of `fbfef30` (140,610
+cells, 397 s) equal to their RTL on commit `e6a1d82`, and the routed periphery of `bc5de49` (102,011
+cells, 22 s) on that commit.
 
 ### Netlist checks
 
 `make netlist-checks` synthesizes the two-column build as `make synth` does the chip and runs the
-checks below. All nine passed on commit `a2dc358` with the checks of commit `bcad9f0`, in 9.5 minutes
-(1,179,307 cells, +202.7 ps of `clk_per` slack in the chip run). The unit proofs passed on the same
-commit.
+checks below. All nine passed on the RTL of commit `bc5de49` with the testbench of commit `b6b98cc`
+(1,179,292 cells, +146.4 ps of `clk_per` slack in the chip run).
 
 | Check | Result | Target |
 |---|---|---|
 | Equivalence with the RTL: the region, the column run's core column, and the chip run against the RTL with that core column, with regions and RAM macros compared at their pins | equivalent, 3 of 3 proofs | `make netlist-equiv` |
-| `top2_readout_windows` on the netlist with the PDK's cell models | passed, 24 events in 1,025 crossings | `make netlist-test` |
-| `top2_tree_offsets` on the netlist, tree format | passed, 22 events with 236 hits in 1,569 crossings | `make netlist-tree` |
-| `top2_sim_lumi_nibbles_occ3` on the netlist, luminosity counting on, 64-crossing orbits | passed, 3 nibbles with 192 bins and 2,677 counted hits equal to the model's | `make netlist-lumi` |
+| `top2_readout_windows` on the netlist with the PDK's cell models, chip strapped to ID 9 | passed, 24 events with 57 hits in 1,097 crossings | `make netlist-test` |
+| `top2_tree_offsets` on the netlist, tree format | passed, 22 events with 236 hits in 1,674 crossings | `make netlist-tree` |
+| `top2_sim_lumi_nibbles_occ3` on the netlist, luminosity counting on, 64-crossing orbits | passed, 3 nibbles with 192 bins and 2,675 counted hits equal to the model's | `make netlist-lumi` |
 | Start from unknown values | passed, `busy_o`, `lane_o`, `trim_o` and `inj_o` known from the first crossing after reset | `make netlist-xstart` |
-| One copy of each of the 19 voted registers upset in mid-traffic (`LUMI_CTRL` in a counted nibble), then two copies of one | corrected and counted as the model predicts | `make netlist-upset` |
+| One copy of each of the 20 voted registers upset in mid-traffic (the chip ID included, `LUMI_CTRL` in a counted nibble), then two copies of one | corrected and counted as the model predicts | `make netlist-upset` |
 | `top2_err_desync` on the netlist, the stamp of one region moved through its flops | passed, hits dropped at the resync counted as the model predicts | `make netlist-desync` |
 | `top2_err_desync_resync` on the netlist, the upset read after a whole sweep of the stamp check | passed, desync status and count as the model predicts | `make netlist-resync` |
 | Equivalence unit by unit | 16 of 16 proofs | `make netlist-equiv-units` |
@@ -269,7 +269,7 @@ Every feature not yet complete, test not yet passing and check not yet met is li
 
 - The RAM macro has one Liberty file (0.7 V, 25 C), used at WC and BC alike, and no GDS, so the macros are empty in the periphery's GDS.
 - `bash .ci/run` takes 7,209 s of CPU here, about 12,800 s on the slow machine against the budget of 9,600 s, and about 92 minutes on two cores there against the 90-minute aim.
-- The periphery layout meets WC setup by 21.7 ps on a loss sum port behind 13 hold buffers, and BC hold by 19.7 ps, under the router's 20 ps repair margin.
+- The periphery layout meets BC hold by 20.0 ps, the router's repair margin, and WC setup by 42.7 ps.
 - The rows m52 and m55 left the planted-fault table (line gone, does not build), so their faults are neither killed nor proved equivalent.
 - The top-level model does not follow a two-copy upset of `LUMI_CTRL`, so `make netlist-upset` and `top2_err_scrub` upset one copy of it only.
 - The top-level model accepts a desync count of 0 or 1 for an upset stamp that a BCR reloads with the checks on, skips the stamp reload after a matrix reset for upset regions, and counts one desync per upset.
@@ -288,5 +288,6 @@ Every feature not yet complete, test not yet passing and check not yet met is li
 - Two entries of one region with one tag and window offset arise at the top level only from a stamp upset (`top2_tree_stamp`), and the tree unit's bench does not check the trailer's matrix-reset flag.
 - A register read takes effect only in every fourth crossing, in step with the frames, so no test reads the luminosity registers exactly at the sweep bit's clear after an enable, a disable, the readout bit's clear, a first extension or crossing `E + 205`.
 - The service order among register, monitoring and luminosity blocks is checked at the top level only through the one-in-eight share, the register-read latency and the service block eight blocks before each readout's last block.
-- `target_lumi` completes one nibble, which has no readout before it, so its "no nibble extended" holds for that nibble alone.
 - The luminosity unit's bench changes `k` or disables counting only away from orbit starts and compares `status` and `nibble` within two crossings.
+- The top-level model keeps the stored hits of a core column that is masked after their window has completed, where the chip frees them as interface section 8.4 states, so `two_config` gives the events triggered before a column's mask write no hits in that column.
+- No frame sequence can lose lock inside a register access, because the first bad data frame aborts it, so the rows of interface section 11 on lock loss inside an access are covered by an abort followed by a loss of lock.
