@@ -157,12 +157,12 @@ Sync frames also fill every frame slot in which the controller has nothing to se
 ----------------------
 
 After reset the decoder is unlocked and searches all 16 bit offsets for the sync frame. It locks at
-the end of the fourth consecutive sync frame found at one offset, 16 bits apart. After a loss of lock the
-search starts again with the frames whose first bit is in a later crossing than the first bit of the
-eighth bad frame, so a sync frame that starts in the same crossing as that bad frame is not counted. While locked it
+the end of the fourth consecutive sync frame found at one offset, 16 bits apart. While locked it
 decodes a frame every 16 bits at that offset and ignores sync frames at other offsets. It unlocks at
 the end of the eighth consecutive bad frame. Any good frame, sync included, ends a run of bad frames.
-While unlocked no command is executed. The dropped-frame counter counts every bad frame while locked,
+After a loss of lock the search starts again with the frames whose first bit is in a later crossing
+than the first bit of the eighth bad frame, so a sync frame that starts in the same crossing as that
+bad frame is not counted. While unlocked no command is executed. The dropped-frame counter counts every bad frame while locked,
 every aborted register write or read, and every loss of lock.
 
 4.3 Commands
