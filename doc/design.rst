@@ -1509,8 +1509,9 @@ hand-over also lowers the block's clock, so the falling edge needs no evaluation
 other input reaches only ``clk_bx`` flops, so the block samples the same values at every edge. The
 rewrite fails the build if the block has any trigger other than the rising ``clk_bx`` edge.
 
-Counted with probes on the wrapper's functions over ``top_smoke`` (414 crossings), each block was
-evaluated 2 times per crossing instead of 22, its scheduler's NBA step ran 3 times instead of 23,
+Counted with probes on the wrapper's functions over ``top_smoke`` (414 crossings), on an earlier
+form of the runner that rewrote the wrapper before the testbench sources were left out of the block's
+verilation, each block was evaluated 2 times per crossing instead of 22, its scheduler's NBA step ran 3 times instead of 23,
 and the region logic ran once per crossing as before. The remaining time is mostly that region
 logic, which the evaluation count cannot reduce further. Each pair of runs below was measured side by
 side or one after the other on the shared 8-core machine, and both runs of a pair gave the same
@@ -1534,6 +1535,12 @@ triggers, 500 in the latency before the first trigger and about 800 in the count
 end, and the model's construction took under 0.1 s. The gaps are now 60 to 90 crossings, 80 to 110
 in request mode, and the report still requires the lane to be idle before each event. The run took
 12.6 s of CPU time instead of 31.5 s over 4,438 crossings, with both changes.
+
+The runner in its present form does not keep the rewrite. After a ``make test`` and after the CI
+run of the README, the wrapper in the full-matrix build folder is the one that Verilator wrote, with
+its ``always_comb`` over every input, although the rewrite done by hand on the same build folder, and
+the top verilated after it, keep it. The full-matrix runs of the README's CI run therefore took about
+as much CPU time as those of release 1.2 on the same machine. The cause has not been found.
 
 ``target_trailer`` counts luminosity with the full orbit and k = 4, and its triggers go on until
 nibble 1 has ended, so the run takes 115,790 crossings. It took 365 s of CPU time, where the trailer
@@ -1559,12 +1566,12 @@ starts a job only while its peak and those of the running jobs fit in nine tenth
 
 The whole ``bash .ci/run`` must fit 10,800 s of CPU time on the slowest machine of this kind, which is
 90 minutes on two cores. Its CPU time is the user and system time of all its processes, measured on
-the machine at hand and scaled to the slow machine group by group, because the two machines differ
-most on the full-matrix model. The slow machine ran release 1.2's ``target_trailer`` in 843 s and
-``ccol_random_1`` in 192 s, and its full-matrix, core column bench and two-column builds in 619 s,
-565 s and 419 s. The 8-core machine of the README's figures ran the same in 417 s, 174 s, 461 s,
-409 s and 327 s. Full-matrix runs are therefore scaled by 2.02, builds by 1.34, and every other run,
-proof and planted fault by 1.10. The README gives both figures.
+the machine at hand. It is scaled to the slow machine by the ``bash .ci/run`` of release 1.2, which
+took 12,752 s there and is run again on the machine at hand from a clean clone of its commit. The
+ratio of the two whole runs is used, because the ratios of single runs differ widely between the
+machines: ``target_trailer`` of release 1.2 took 843 s on the slow machine and 294 s to 411 s on the
+8-core machine of the README's figures, and ``ccol_random_1`` 192 s and 43 s. The README gives both
+figures.
 
 9.5 Target runs
 ---------------

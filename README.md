@@ -209,41 +209,45 @@ below.
 
 | Quantity | Figure | Target |
 |---|---|---|
-| Lines of `rtl/` | 2,081 of 2,081 (100.0%) | `make coverage` |
-| Branches of `rtl/` | 870 of 871 (99.9%), one range excluded | `make coverage` |
-| Cover points of the checkers | 96 of 96 hit, 198 instrumented runs | `make coverage` |
-| Planted faults | 57 rows: 51 killed, 4 proved equivalent by eqy, and 2 that left the table (m52, whose line is gone, and m55, which does not build), none waived | `make mutants` |
+| Lines of `rtl/` | 2,114 of 2,114 (100.0%) | `make coverage` |
+| Branches of `rtl/` | 883 of 884 (99.9%), one range excluded | `make coverage` |
+| Cover points of the checkers | 111 of 111 hit, 238 instrumented runs | `make coverage` |
+| Planted faults | 69 rows: 61 killed, 6 proved equivalent by eqy, and 2 that left the table (m52, whose line is gone, and m55, which does not build), none waived | `make mutants` |
 
 ### Continuous integration
 
 The figures below come from one `bash .ci/run` from a clean clone with an empty HOME, on the 8-core
-machine with nothing else running, on commit `13e0088`, whose RTL and tests are those of this
-README's commit.
+machine, on commit `79dddfc`, whose RTL and tests are those of this README's commit. The netlist unit
+proofs ran beside it for about two minutes.
 
 | Stage | Wall time | Target |
 |---|---|---|
-| Lint | 32 s | `make lint` |
-| Elaboration check | 8 s | `make elab` |
-| Proofs, 15 of 15 passed | 67 s | `make formal` |
-| Tests, 283 passed and 0 failed | 967 s | `make test` |
-| Coverage | 3 s | `make coverage` |
-| Planted faults, 57 rows | 172 s | `make mutants` |
-| Whole run | 1,249 s (20.8 minutes) | `bash .ci/run` |
+| Lint | 30 s | `make lint` |
+| Elaboration check | 7 s | `make elab` |
+| Proofs, 15 of 15 passed | 56 s | `make formal` |
+| Tests, 327 passed and 0 failed | 749 s | `make test` |
+| Coverage | 4 s | `make coverage` |
+| Planted faults, 69 rows | 156 s | `make mutants` |
+| Whole run | 1,002 s (16.7 minutes) | `bash .ci/run` |
 
-On two cores the same run took 3,105 s (51.8 minutes) on commit `133052c`. The CPU time of the
-eight-core run by group is listed below. How it is measured and scaled to the slow machine is given
-in the design document, section 9.4.
+The CPU time of the run by group is listed below.
 
 | Group | Runs | CPU time (s) |
 |---|---|---|
-| Full-matrix tests, target and stress runs in Verilator | 38 | 2,211 |
-| Two-column tests in Verilator with coverage | 77 | 977 |
-| Unit tests in Verilator with coverage | 121 | 461 |
-| Two-column tests in the simulator | 13 | 432 |
-| Unit tests in the simulator | 34 | 57 |
-| Verilator builds (longest: full matrix 461 s, core column bench 409 s, two columns 327 s) | 13 | 1,950 |
-| Lint, elaboration check, proofs, coverage and planted faults | | 1,121 |
-| Whole `bash .ci/run`, user and system time of all its processes | | 7,209 |
+| Full-matrix tests, target and stress runs in Verilator | 37 | 1,432 |
+| Two-column tests in Verilator with coverage | 86 | 842 |
+| Two-column tests in the simulator | 15 | 304 |
+| Two-chip tests in Verilator | 16 | 121 |
+| Unit tests in Verilator with coverage | 136 | 370 |
+| Unit tests in the simulator | 37 | 38 |
+| Verilator builds (longest: two chips 266 s, core column bench 261 s, full matrix 248 s, two columns 209 s) | 15 | 1,284 |
+| Lint, elaboration check, proofs, coverage, planted faults and the runner | | 1,023 |
+| Whole `bash .ci/run`, user and system time of all its processes | | 5,412 |
+
+The `bash .ci/run` of release 1.2 (commit `68e81ba`), run again here from a clean clone on six cores,
+took 5,012 s of CPU time, where it took 12,752 s on the slow machine of this kind, 2.54 times as much
+(design document, section 9.4). Scaled by that ratio, the run above takes about 13,770 s of CPU time
+on the slow machine, against the budget of 10,800 s. TWO_CORE_PLACEHOLDER
 
 ## Releases
 
@@ -258,9 +262,10 @@ own `bash .ci/run` passed. The releases are listed below.
 | 1.0 | Record release 1.0 and the sign-off figures in the README | four lanes, injection, monitoring and readback, coverage in CI, full-chip timing met, every block laid out and routed with its routed netlist proved equal to its RTL, and the netlist checks |
 | 1.1 | Record release 1.1 and its sign-off figures in the README | the binary-tree hit format beside the region format, with its format bit, tree unit, model, tests, targets, proof, cover points and planted faults |
 | 1.2 | Record release 1.2 and its sign-off figures in the README | region hit counts for luminosity: per-bunch histograms in nibbles of 2^k orbits from two RAM-macro banks, sent as luminosity blocks on lane 0, with their registers, model, unit and top-level tests, full-matrix target, proofs, cover points and planted faults, and the layout of the periphery with its two macros |
+| 1.3 | Record release 1.3 and its sign-off figures in the README | chip-ID addressing on a shared command line: strap pins taken into a voted chip-ID register, read requests, clears and register accesses addressed to one chip or to all (ID 15), line registers written only by ID 15, the first trigger after a periphery reset taken without a tag check, the chip ID in register blocks, with a decoder unit bench, addressing in the model and the random tests, a two-chip testbench, cover points, planted faults and the periphery layout |
 
 Release 0.3 was cut with two checks outside CI unmet (the routed core column's proof and 11.0 ps of
-full-chip `clk_per` slack). Releases 1.0, 1.1 and 1.2 passed every check of CI and of `make synth`,
+full-chip `clk_per` slack). Releases 1.0 to 1.3 passed every check of CI and of `make synth`,
 `make pnr`, `make pnr-equiv` and `make netlist-checks` on their RTL.
 
 ## Known issues
@@ -268,7 +273,8 @@ full-chip `clk_per` slack). Releases 1.0, 1.1 and 1.2 passed every check of CI a
 Every feature not yet complete, test not yet passing and check not yet met is listed below.
 
 - The RAM macro has one Liberty file (0.7 V, 25 C), used at WC and BC alike, and no GDS, so the macros are empty in the periphery's GDS.
-- `bash .ci/run` takes 7,209 s of CPU here, about 12,800 s on the slow machine against the budget of 9,600 s, and about 92 minutes on two cores there against the 90-minute aim.
+- `bash .ci/run` takes 5,412 s of CPU here, about 13,770 s scaled to the slow machine, against the budget of 10,800 s. The largest costs are the full-matrix runs (1,432 s here), the builds (1,284 s) and the two-column runs (1,146 s).
+- The runner's rewrite of the core column block's wrapper, which evaluated each block 2 times per crossing instead of 22 in an earlier form, is not kept in the present build, and the cause has not been found.
 - The periphery layout meets BC hold by 20.0 ps, the router's repair margin, and WC setup by 42.7 ps.
 - The rows m52 and m55 left the planted-fault table (line gone, does not build), so their faults are neither killed nor proved equivalent.
 - The top-level model does not follow a two-copy upset of `LUMI_CTRL`, so `make netlist-upset` and `top2_err_scrub` upset one copy of it only.
