@@ -187,7 +187,8 @@ cells, 22 s) on that commit.
 
 `make netlist-checks` synthesizes the two-column build as `make synth` does the chip and runs the
 checks below. All nine passed on the RTL of commit `bc5de49` with the testbench of commit `b6b98cc`
-(1,179,292 cells, +146.4 ps of `clk_per` slack in the chip run).
+(1,179,292 cells, +146.4 ps of `clk_per` slack in the chip run), and the unit proofs passed on the
+same RTL in 81 s.
 
 | Check | Result | Target |
 |---|---|---|
