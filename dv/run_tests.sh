@@ -179,6 +179,11 @@ verilate_steps() {
 # compile it with the same command. Its objects are kept in runtime_cache by a
 # hash of the command and the Verilator version. The first build to need them
 # compiles them under a lock, and the others wait for it and copy them.
+#
+# The command is read with make -n -B, and make remakes a makefile that it
+# reads even under -n. A hierarchical build's makefile has a rule of its own
+# (verilate the top after its blocks), so -B would verilate the blocks and the
+# top again and undo the rewritten wrapper; -o keeps the makefile as it is.
 runtime_cache=$(mkdir -p "$build/sim/runtime" && cd "$build/sim/runtime" && pwd)
 export runtime_cache
 
@@ -188,7 +193,8 @@ runtime_objects() {
   for name in $(awk '/^VM_GLOBAL_(FAST|SLOW) \+=/ {take = 1; next}
                      take && /^ / {print $1; next} {take = 0}' "$dir/V${top}_classes.mk"); do
     key=$( (verilator --version
-      make -C "$dir" -f "V${top}.mk" -n -B --no-print-directory OPT_SLOW=-O0 "$@" "$name.o") |
+      make -C "$dir" -f "V${top}.mk" -o "V${top}.mk" -n -B --no-print-directory OPT_SLOW=-O0 \
+        "$@" "$name.o") |
       md5sum | cut -c1-16)
     (
       flock 9
