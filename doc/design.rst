@@ -1536,11 +1536,13 @@ end, and the model's construction took under 0.1 s. The gaps are now 60 to 90 cr
 in request mode, and the report still requires the lane to be idle before each event. The run took
 12.6 s of CPU time instead of 31.5 s over 4,438 crossings, with both changes.
 
-The runner in its present form does not keep the rewrite. After a ``make test`` and after the CI
-run of the README, the wrapper in the full-matrix build folder is the one that Verilator wrote, with
-its ``always_comb`` over every input, although the rewrite done by hand on the same build folder, and
-the top verilated after it, keep it. The full-matrix runs of the README's CI run therefore took about
-as much CPU time as those of release 1.2 on the same machine. The cause has not been found.
+Release 1.3's runner lost the rewrite during the compile. The run-time library's cache key
+(section 9.1) was read with ``make -n -B`` from the model's makefile, and make remakes a makefile
+that it reads even under ``-n``. The hierarchical makefile holds a rule for the top's makefile, so
+``-B`` verilated the block and then the top again and replaced the rewritten wrapper with
+Verilator's own. The key is now read with the top's makefile held as it is (``-o``). From a clean
+clone, the 37 full-matrix runs took 870 s of CPU time with the rewrite kept, where they took 1,432 s
+in the CI run of release 1.3 on the same machine, and ``target_trailer`` took 289 s instead of 467 s.
 
 ``target_trailer`` counts luminosity with the full orbit and k = 4, and its triggers go on until
 nibble 1 has ended, so the run takes 115,790 crossings. It took 365 s of CPU time, where the trailer

@@ -277,7 +277,6 @@ Every feature not yet complete, test not yet passing and check not yet met is li
 
 - The RAM macro has one Liberty file (0.7 V, 25 C), used at WC and BC alike, and no GDS, so the macros are empty in the periphery's GDS.
 - `bash .ci/run` takes 5,412 s of CPU here, about 13,770 s scaled to the slow machine, against the budget of 10,800 s, and about 113 minutes on two cores there, against the 90-minute aim. The largest costs are the full-matrix runs (1,432 s here), the builds (1,284 s) and the two-column runs (1,146 s).
-- The runner's rewrite of the core column block's wrapper, which evaluated each block 2 times per crossing instead of 22 in an earlier form, is not kept in the present build, and the cause has not been found.
 - The periphery layout meets BC hold by 20.0 ps, the router's repair margin, and WC setup by 42.7 ps.
 - The rows m52 and m55 left the planted-fault table (line gone, does not build), so their faults are neither killed nor proved equivalent.
 - The top-level model does not follow a two-copy upset of `LUMI_CTRL`, so `make netlist-upset` and `top2_err_scrub` upset one copy of it only.
