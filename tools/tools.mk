@@ -35,7 +35,13 @@ SIM_RUN     = poppy sim -f $$list $$args --top $$top --seed $$seed --threads $(S
               --two-state=random:$$seed --two-state-module $$top $$plusargs
 SIM_FAIL_RE = ^(ERROR|FATAL):
 
-export SIM_RUN SIM_FAIL_RE
+# The planted faults add these options to SIM_RUN, so that a run ends at its
+# first $error or failed assertion, whose line already decides the verdict.
+# Some faults trip a checker in every cycle, and their runs would otherwise
+# print hundreds of thousands of lines on to the end of the test.
+SIM_MUTANT_OPTS = --stop-after-errors 1
+
+export SIM_RUN SIM_FAIL_RE SIM_MUTANT_OPTS
 
 # -----------------------------------------------------------------------------
 # Synthesis
