@@ -45,8 +45,9 @@ export NPROC
 # Continuous integration
 # -----------------------------------------------------------------------------
 # Every stage runs even after a failure. Coverage is read from the test runs,
-# and the planted faults take the test runs' verdicts on the unchanged RTL, so
-# both follow the tests. The test summary is repeated as the last line.
+# and the planted faults take the test runs' verdicts on the unchanged RTL and
+# their Verilator run-time library, so both follow the tests. The test summary
+# is repeated as the last line.
 ci:
 	@status=0; \
 	for stage in lint elab formal; do \
@@ -57,7 +58,8 @@ ci:
 	mkdir -p $(BUILD); \
 	for stage in test coverage mutants; do \
 	  start=$$SECONDS; \
-	  MUTANT_BASELINE=$(BUILD)/test/result $(MAKE) $$stage 2>&1 | \
+	  MUTANT_BASELINE=$(BUILD)/test/result RUNTIME_CACHE=$(BUILD)/sim/runtime \
+	    $(MAKE) $$stage 2>&1 | \
 	    tee $(BUILD)/ci_$$stage.log || status=1; \
 	  echo "$$stage: $$((SECONDS - start)) s"; \
 	done; \

@@ -178,13 +178,16 @@ verilate_steps() {
 # Verilator's run-time library is compiled into every model, and most builds
 # compile it with the same command. Its objects are kept in runtime_cache by a
 # hash of the command and the Verilator version. The first build to need them
-# compiles them under a lock, and the others wait for it and copy them.
+# compiles them under a lock, and the others wait for it and copy them. The
+# folder is build/sim/runtime unless RUNTIME_CACHE names another, so that the
+# runs of another list can take the objects of an earlier run.
 #
 # The command is read with make -n -B, and make remakes a makefile that it
 # reads even under -n. A hierarchical build's makefile has a rule of its own
 # (verilate the top after its blocks), so -B would verilate the blocks and the
 # top again and undo the rewritten wrapper; -o keeps the makefile as it is.
-runtime_cache=$(mkdir -p "$build/sim/runtime" && cd "$build/sim/runtime" && pwd)
+runtime_cache=${RUNTIME_CACHE:-$build/sim/runtime}
+runtime_cache=$(mkdir -p "$runtime_cache" && cd "$runtime_cache" && pwd)
 export runtime_cache
 
 runtime_objects() {

@@ -17,6 +17,12 @@ enabled=" $(sed 's/#.*//' "${MUTANT_ENABLED:-dv/mutants/enabled.txt}" | xargs ec
 export BUILD_TIMEOUT=${BUILD_TIMEOUT:-2400}
 PROOF_TIMEOUT=${PROOF_TIMEOUT:-900}
 
+# A simulator run stops at its first error, and the Verilator builds share one
+# copy of the run-time library, that of the test run when RUNTIME_CACHE names it.
+[[ -z ${SIM_RUN:-} ]] || export SIM_RUN="$SIM_RUN ${SIM_MUTANT_OPTS:-}"
+runtime=${RUNTIME_CACHE:-$build/runtime}
+mkdir -p "$runtime" && RUNTIME_CACHE=$(cd "$runtime" && pwd) && export RUNTIME_CACHE
+
 # rows asked for, and a row for every enabled unit
 mapfile -t rows < <(awk -F '\t' -v ids=" $* " 'NR > 1 && (ids == "  " || index(ids, " " $1 " "))' \
   "$table")
