@@ -67,9 +67,11 @@ run() {
     ((code != 0)) || [[ ! -f $dir/eqy/PASS ]] || verdict=equivalent
 
   # test, alone from a list of its own; a build error, a wall-clock time-out
-  # or a crash is no verdict, and the testbench's watchdog is a kill
-  elif ! awk -v name="$test" '$1 == name {print; found = 1} END {exit !found}' "$test_list" \
-    > "$dir/tests.list"; then
+  # or a crash is no verdict, and the testbench's watchdog is a kill. The
+  # top-level testbench ends the run at its first error (+STOP_ERRORS=1).
+  elif ! awk -v name="$test" '$1 == name {
+      $6 = ($6 == "-" ? "" : $6 ",") "+STOP_ERRORS=1"; print; found = 1 }
+      END {exit !found}' "$test_list" > "$dir/tests.list"; then
     verdict="no verdict: $test is not in $test_list"
   else
     TEST_ROOT=$dir/tree NPROC=$cores dv/run_tests.sh "$dir/tests.list" "$dir/out" \

@@ -133,6 +133,7 @@ module lroc_tb;
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "smoke";
     void'($value$plusargs("SEED=%d", seed));
     void'($value$plusargs("VERBOSE=%d", lroc_report::verbosity));
+    void'($value$plusargs("STOP_ERRORS=%d", lroc_report::stop_at));
     rst_per_n = 1'b0;
     rst_bx_n  = 1'b0;
     cmd_i     = 4'h0;
@@ -247,6 +248,9 @@ module lroc_tb;
                                    test.budget));
       finish_test();
     end
+
+    // A planted fault's run ends once its verdict is known.
+    if (lroc_report::stop_at > 0 && lroc_report::errors >= lroc_report::stop_at) finish_test();
   endtask
 
   // verilator lint_off WIDTHCONCAT

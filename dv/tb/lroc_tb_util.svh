@@ -11,6 +11,7 @@ class lroc_report;
   static int verbosity = 0;
   static int max_print = 40;
   static int crossing  = 0;
+  static int stop_at   = 0;
 
   static function void error(string msg);
     errors++;
