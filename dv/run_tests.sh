@@ -133,7 +133,7 @@ export split_statements split_function output_groups file_limit
 # A checker bound into a hierarchical block must be verilated with that block,
 # because the top sees only the block's ports. For a top file list NAME.f, the
 # list NAME.BLOCK.f, where it exists, is added to the verilation of BLOCK alone,
-# and the block and the top are verilated again. The testbench's own sources
+# and then the blocks and the top are verilated. The testbench's own sources
 # (dv/tb) are left out of a block's verilation, because Verilator keeps the
 # classes of the testbench package in every block's library, a fifth of the
 # full-matrix model's compile.
@@ -144,13 +144,19 @@ export split_statements split_function output_groups file_limit
 # block is evaluated at the rising edge of its clock, and between edges only
 # when an input named in that file changes. The top is verilated with the
 # rewritten wrapper.
+#
+# Once it has written the plan of a hierarchical build, Verilator runs make on
+# it and verilates every block and the top, before their arguments are edited
+# here, and the steps below verilate them again. MAKE=true ends the first call
+# at the plan. The full-matrix model then verilated in 34 s of CPU instead of
+# 65 s, with the same C++ but for the wrapper's hash of the build folder.
 verilate_steps() {
   local dir=$1 top=$2 flist=$3 args block extra edges
   shift 3
-  verilator --cc --exe --main --timing --assert -O2 -j 1 --quiet --output-groups "$output_groups" \
-    --output-split "$split_statements" --output-split-cfuncs "$split_function" \
-    --x-assign unique --x-initial unique --top-module "$top" --Mdir "$dir" -f "$flist" "$@" ||
-    return
+  MAKE=true verilator --cc --exe --main --timing --assert -O2 -j 1 --quiet \
+    --output-groups "$output_groups" --output-split "$split_statements" \
+    --output-split-cfuncs "$split_function" --x-assign unique --x-initial unique \
+    --top-module "$top" --Mdir "$dir" -f "$flist" "$@" || return
   [[ -f $dir/V${top}_hier.mk ]] || return 0
   for args in "$dir"/V*__hierMkArgs.f; do
     block=${args##*/V} block=${block%__hierMkArgs.f}
