@@ -7,6 +7,9 @@
 module lroc_tb;
   import lroc_tb_pkg::*;
 
+  // The testbench itself carries no coverage counters.
+  // verilator coverage_off
+
   parameter int N_COL = `LROC_NCOL_CHIP;
   localparam int PIXELS = N_COL * `LROC_PIX_PER_COL;
 
@@ -476,5 +479,6 @@ module lroc_tb;
 `undef LROC_TB_NO_UPSET
   // verilator lint_on WIDTHEXPAND
   // verilator lint_on WIDTHTRUNC
+  // verilator coverage_on
 
 endmodule

@@ -8,6 +8,9 @@ module lroc_tb2;
   import lroc_tb_pkg::*;
   import lroc_tb2_pkg::*;
 
+  // The testbench itself carries no coverage counters.
+  // verilator coverage_off
+
   localparam int N_COL  = 2;
   localparam int PIXELS = N_COL * `LROC_PIX_PER_COL;
   localparam int CHIPS  = 2;
@@ -365,5 +368,6 @@ module lroc_tb2;
   endtask
 
 `undef LROC_TB2_FLIP
+  // verilator coverage_on
 
 endmodule

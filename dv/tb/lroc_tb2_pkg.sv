@@ -7,6 +7,10 @@
 // verilator lint_off WIDTHEXPAND
 // verilator lint_off WIDTHTRUNC
 
+// Coverage is read from rtl/ alone, so the testbench carries no counters of
+// its own.
+// verilator coverage_off
+
 package lroc_tb2_pkg;
   import lroc_tb_pkg::*;
 
@@ -316,3 +320,4 @@ endpackage
 
 // verilator lint_on WIDTHEXPAND
 // verilator lint_on WIDTHTRUNC
+// verilator coverage_on

@@ -9,6 +9,10 @@
 // verilator lint_off WIDTHEXPAND
 // verilator lint_off WIDTHTRUNC
 
+// Coverage is read from rtl/ alone, so the testbench carries no counters of
+// its own.
+// verilator coverage_off
+
 package lroc_tb_pkg;
 
   `include "lroc_tb_util.svh"
@@ -42,3 +46,4 @@ endpackage
 
 // verilator lint_on WIDTHEXPAND
 // verilator lint_on WIDTHTRUNC
+// verilator coverage_on
