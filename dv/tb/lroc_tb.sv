@@ -170,10 +170,7 @@ module lroc_tb;
       // upsets in the middle of the crossing, away from every clock edge
       if (env.upsets_now.size() > 0) begin
         #13.125;
-        foreach (env.upsets_now[k]) begin
-          automatic lroc_upset upset = env.upsets_now[k];
-          fork apply_upset(upset); join_none
-        end
+        apply_upsets();
       end
     end
   end
@@ -343,37 +340,92 @@ module lroc_tb;
   // The core column is a separately built block in Verilator's hierarchical
   // build, which allows no reference into it, so the stamp upset runs in the
   // simulator and in flat Verilator builds (LROC_TB_FLAT) only. The copy
-  // upsets are left out of that build as well, because a force made by a
-  // waiting process puts the voted registers, and every core column block
-  // that they feed, in Verilator's active region, where each block is
-  // evaluated again at every time step.
+  // upsets are left out of that build as well.
 `ifdef VERILATOR
 `ifndef LROC_TB_FLAT
 `define LROC_TB_NO_UPSET
 `endif
 `endif
-  task automatic apply_upset(lroc_upset upset);
+
+  function automatic bit two_copies(logic [2:0] copies);
+    return (copies == 3'b011) || (copies == 3'b101) || (copies == 3'b110);
+  endfunction
+
 `ifdef LROC_TB_NO_UPSET
+  task automatic apply_upsets();
     lroc_report::error("upsets need the simulator or a flat Verilator build");
-`else
-    if (upset.stamp) upset_stamp(upset);
-    else upset_copies(upset);
-`endif
+  endtask
+`elsif LROC_TB_NETLIST
+  task automatic apply_upsets();
+    foreach (env.upsets_now[k]) begin
+      automatic lroc_upset upset = env.upsets_now[k];
+      fork apply_upset(upset); join_none
+    end
   endtask
 
-`ifndef LROC_TB_NO_UPSET
+  task automatic apply_upset(lroc_upset upset);
+    if (upset.stamp) upset_stamp(upset);
+    else upset_copies(upset, 1'b1);
+  endtask
+
   task automatic upset_stamp(lroc_upset upset);
     if (lroc_geom::region(upset.pixel) != lroc_geom::region_of(1, 40, 2))
       lroc_report::error($sformatf("testbench upsets only the stamp of region %s", STAMP_PATH));
-`ifdef LROC_TB_NETLIST
     netlist_stamp_upset(upset.delta);
+  endtask
 `else
+  // A force made by a waiting process puts the forced register, and all the
+  // logic that it feeds, in Verilator's active region, where it is evaluated
+  // again at every time step of the run. The forces are therefore made and
+  // released by edge-triggered blocks that never wait, on strobes from the
+  // sequencer.
+  lroc_upset upsets_live[$];
+  bit        upset_on  = 1'b0;
+  bit        upset_off = 1'b0;
+
+  task automatic apply_upsets();
+    bit double;
+    upsets_live = env.upsets_now;
+    double      = 1'b0;
+    foreach (upsets_live[k])
+      if (!upsets_live[k].stamp && two_copies(upsets_live[k].copies)) double = 1'b1;
+    upset_off = 1'b0;
+    upset_on  = 1'b1;
+    #1.25;
+    upset_on  = 1'b0;
+    upset_off = 1'b1;
+    if (double) begin
+      @(posedge clk_per);
+      @(posedge clk_per);
+      $asserton(0, dut.u_cfg);
+    end
+  endtask
+
+  always @(posedge upset_on)
+    foreach (upsets_live[k]) begin
+      if (upsets_live[k].stamp) upset_stamp(upsets_live[k], 1'b1);
+      else upset_copies(upsets_live[k], 1'b1);
+    end
+
+  always @(posedge upset_off)
+    foreach (upsets_live[k]) begin
+      if (upsets_live[k].stamp) upset_stamp(upsets_live[k], 1'b0);
+      else upset_copies(upsets_live[k], 1'b0);
+    end
+
+  task automatic upset_stamp(lroc_upset upset, bit on);
+    if (!on) begin
+      release dut.g_col[1].u_ccol.g_rrow[40].g_rcol[2].u_region.u_rbuf.stamp_reg;
+      return;
+    end
+    if (lroc_geom::region(upset.pixel) != lroc_geom::region_of(1, 40, 2))
+      lroc_report::error($sformatf("testbench upsets only the stamp of region %s", STAMP_PATH));
     stamp_value = dut.g_col[1].u_ccol.g_rrow[40].g_rcol[2].u_region.u_rbuf.stamp_reg + upset.delta;
     force dut.g_col[1].u_ccol.g_rrow[40].g_rcol[2].u_region.u_rbuf.stamp_reg = stamp_value;
-    #1.25;
-    release dut.g_col[1].u_ccol.g_rrow[40].g_rcol[2].u_region.u_rbuf.stamp_reg;
-`endif
   endtask
+`endif
+
+`ifndef LROC_TB_NO_UPSET
 
 `ifdef LROC_TB_NETLIST
 `ifdef LROC_TB_NETLIST_UPSETS
@@ -407,26 +459,19 @@ module lroc_tb;
 `define LROC_TB_FLIP_COPIES(UNIT) netlist_flip_copies(`"UNIT`", copies, mask);
 `else
 `define LROC_TB_FLIP(UNIT, COPY, INDEX) \
-  begin \
+  if (copies[INDEX] && on) begin \
     copy_value[INDEX] = dut.u_cfg.UNIT.COPY ^ mask; \
     force dut.u_cfg.UNIT.COPY = copy_value[INDEX]; \
-    #1.25; \
+  end else if (copies[INDEX]) begin \
     release dut.u_cfg.UNIT.COPY; \
   end
 
 `define LROC_TB_FLIP_COPIES(UNIT) \
   begin \
-    if (double) $assertoff(0, dut.u_cfg.UNIT); \
-    fork \
-      if (copies[0]) `LROC_TB_FLIP(UNIT, copy_a_reg, 0) \
-      if (copies[1]) `LROC_TB_FLIP(UNIT, copy_b_reg, 1) \
-      if (copies[2]) `LROC_TB_FLIP(UNIT, copy_c_reg, 2) \
-    join \
-    if (double) begin \
-      @(posedge clk_per); \
-      @(posedge clk_per); \
-      $asserton(0, dut.u_cfg.UNIT); \
-    end \
+    if (double && on) $assertoff(0, dut.u_cfg.UNIT); \
+    `LROC_TB_FLIP(UNIT, copy_a_reg, 0) \
+    `LROC_TB_FLIP(UNIT, copy_b_reg, 1) \
+    `LROC_TB_FLIP(UNIT, copy_c_reg, 2) \
   end
 `endif
 
@@ -441,13 +486,13 @@ module lroc_tb;
     endcase
   endfunction
 
-  task automatic upset_copies(lroc_upset upset);
+  task automatic upset_copies(lroc_upset upset, bit on);
     logic [15:0] mask;
     logic [ 2:0] copies;
     bit          double;
     mask   = copy_mask(upset.address, upset.mask);
     copies = upset.copies;
-    double = (copies == 3'b011) || (copies == 3'b101) || (copies == 3'b110);
+    double = two_copies(copies);
     case (upset.address)
       `LROC_REG_LATENCY:      `LROC_TB_FLIP_COPIES(u_latency)
       `LROC_REG_WINDOW:       `LROC_TB_FLIP_COPIES(u_window)
