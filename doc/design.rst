@@ -1422,8 +1422,24 @@ A checker bound into the block from the top's list sees only the block's generat
 ports do not include the column's internal nets. The testbench's own sources are left out of the
 block's verilation, because Verilator keeps the classes of the testbench package in the block's
 library even though the block never uses them. Without them the full-matrix model's compile took
-238 s of CPU time instead of 343 s. The simulator compiles each of its tests for itself, because its
-random start state needs a compile per run.
+238 s of CPU time instead of 343 s. Verilator's first call on a hierarchical build writes the plan
+of blocks and then verilates them all itself, before the runner has added the block's list, so the
+runner ends that call at the plan (``MAKE=true``) and verilates the block and the top once. The
+full-matrix verilation then took 34.0 s and 33.3 s of CPU time instead of 65.1 s and 60.5 s, in two
+pairs run side by side, with the same C++ but for the wrapper's hash of its build folder. The
+simulator compiles each of its tests for itself, because its random start state needs a compile per
+run.
+
+The testbench's own files carry no coverage counters, because coverage is read from the RTL and the
+checkers' cover points alone. A two-column run then writes 1,817 points instead of 6,023, with the
+same RTL and checker points. The stamp and register upsets of the flat builds are forced and
+released by edge-triggered blocks that never wait, on strobes that the sequencer raises 13.125 ns
+into the crossing and lowers 1.25 ns later. A force made by a process that waits put the forced
+register, and all the logic that it feeds, in Verilator's active region, where it was evaluated at
+every time step of every two-column run, upset or not, and a profile of ``top2_svc_registers`` gave
+12.9% of its samples to that logic. The 86 two-column Verilator runs took 759.1 s of CPU time
+instead of 960.5 s, measured in turn on three slots at a load of 11 to 20, with 525,153 crossings
+and the same log lines in both but for the run times.
 
 The three models that hold whole core columns (the core column bench, the two-column model and the
 full-matrix model) are verilated with the gate, DFG and table optimizations off, so that the regions
@@ -1432,8 +1448,9 @@ The table optimization turns a region's case statements into table lookups and g
 variable of each lookup a number of its own, which alone keeps otherwise equal region functions
 apart. Without it the region C++ of the full-matrix block fell from 40 MB to 0.14 MB (the block from
 58 MB to 18 MB) and that of the two-column model from 83 MB to 0.3 MB. The core column bench keeps
-code per region even so (51 MB, from 114 MB), because the messages of the region-buffer checker's
-assertions name their instance. Verilator places the coverage points before these optimizations.
+code per region even so (51 MB, from 114 MB), because Verilator gives the sampled values of every
+concurrent assertion of the region-buffer checker variables of their own in each instance, and an
+instance-free message alone left the copies apart. Verilator places the coverage points before these optimizations.
 The two-column model declared the same 12,693 points with and without the table optimization, and
 the twelve core column runs gave the same points, the same cover-point counts and the same logs.
 All 38 full-matrix tests passed with the ``FIGURE`` lines of the README.
@@ -1460,9 +1477,14 @@ run of the README gave 436 s, 1,084 s, 2,235 s, 454 s and 462 s with the table o
 Verilator splits each model's C++ into files of about 20,000 statements and its functions at 3,000
 statements, and joins the files into 32 groups, whatever the number of slots. Each group compiles in
 about a minute at most, and the groups save the header parsing of hundreds of small files, which
-took the two-column model's compile from 907 s to 461 s of CPU time. The run-time code is compiled at
+took the two-column model's compile from 907 s to 461 s of CPU time. The two-column and two-chip
+models are joined into 8 groups instead, because each of their files loads the model's precompiled
+header of about 140 MB, at about 0.8 s of CPU time a file. Built and run side by side with the 32
+groups, the two-chip build took 248 s instead of 331 s and the two-column build 195 s instead of
+261 s, with the same logs and the same coverage data, and their runs took no longer. The run-time code is compiled at
 the build's ``OPT_FAST`` (``-O1`` for the two-column model, whose runs take about ten times as long
-at ``-O0``), and the code that runs once at ``-O0``. The monitoring and event builder benches,
+at ``-O0``, and for the core column bench, whose build took 287 s instead of 317 s and its twelve
+runs 130 s instead of 159 s against the default ``-Os``, side by side), and the code that runs once at ``-O0``. The monitoring and event builder benches,
 whose runs are short, are compiled at ``-O0`` throughout. This took the monitoring build from 106 s
 to 42 s of CPU time and its five runs from 2 s to 5 s, the event builder's two builds from 79 s and
 89 s to 35 s and 32 s and their 32 runs from 13 s to 37 s. A unit bench with long random runs stays
@@ -1484,8 +1506,9 @@ inputs or waits on its outputs. The testbench therefore writes ``disc_i`` only a
 edges and waits on no block output, so each core column block is evaluated 21 times per crossing
 instead of 54. The middle-of-crossing step samples the outputs at the falling edge 13.75 ns into the
 crossing. The design has no falling-edge logic, so this sees the same values as any time between the
-rising edges at 12.5 and 15 ns. Register and stamp upsets are left out of this build, because a force
-made by a waiting process would bring the evaluation at every step back. A profile of
+rising edges at 12.5 and 15 ns. Register and stamp upsets are left out of this build, because the
+block allows no hierarchical name into a region and the register upsets are not needed there. A
+profile of
 ``target_trailer`` with perf then gave 46% of the time to the regions' triggers and logic, 19% to the
 column base, its FIFO and its checker, 17% to copying the block's ports across its wrapper, 7% to the
 periphery with its checkers, and about 1% to the testbench's classes. The change took the first 10,000
@@ -1504,37 +1527,23 @@ periphery's ``clk_per`` registers and the falling-edge writer) and both ``clk_bx
 now rewrites the wrapper in the build folder (``dv/tb/hier_edges.py``, for the inputs listed in
 ``dv/tb/tb_chip.lroc_ccol.edges``). The block's inputs are handed over just before each rising
 ``clk_bx`` edge, which is then evaluated, and between edges the block is evaluated only when
-``inj_pulse`` changes, the one input with a path to an output (``inj_o``) through no flop. The
-hand-over also lowers the block's clock, so the falling edge needs no evaluation of its own. Every
-other input reaches only ``clk_bx`` flops, so the block samples the same values at every edge. The
-rewrite fails the build if the block has any trigger other than the rising ``clk_bx`` edge.
+one of the two inputs with a path to an output through no flop changes. These are ``inj_pulse``,
+which reaches ``inj_o``, and ``m_hit_ready``, which reaches the hit and marker outputs through the
+drain's grant. The hand-over also lowers the block's clock, so the falling edge needs no evaluation
+of its own. Every other input reaches only ``clk_bx`` flops, so the block samples the same values at
+every edge. The rewrite fails the build if the block has any trigger other than the rising
+``clk_bx`` edge. The paths were listed with Yosys on the flattened column with its flops removed.
+``m_hit_ready`` was missing from the list at first, and a miter of two columns with the ready at 0
+and 1 proved that the valid outputs and the hit data never differ but did not close on the marker
+data within 22 minutes, so the ready is listed. It changes about once per block in a run.
 
-Counted with probes on the wrapper's functions over ``top_smoke`` (414 crossings), on an earlier
-form of the runner that rewrote the wrapper before the testbench sources were left out of the block's
-verilation, each block was evaluated 2 times per crossing instead of 22, its scheduler's NBA step ran 3 times instead of 23,
-and the region logic ran once per crossing as before. The remaining time is mostly that region
-logic, which the evaluation count cannot reduce further. Each pair of runs below was measured side by
-side or one after the other on the shared 8-core machine, and both runs of a pair gave the same
-``FIGURE`` lines. CPU times on that machine rose by up to half under heavy load, so only the runs of
-a pair compare.
-
-=========================================== ============ ===========
-Run                                         Before (s)   After (s)
-=========================================== ============ ===========
-``top_smoke``, 414 crossings                1.89         1.23
-``top_single_hits``, 3,621 crossings        19.1         12.8
-``top_random_traffic``, 6,474 crossings     36.5         22.6
-``target_overflow``, 22,029 crossings       76.4         51.5
-``target_busy``, 41,810 crossings           152.3        99.1
-``target_tree_trailer``, 80,291 crossings   277.7        193.1
-=========================================== ============ ===========
-
-The eight first-block runs spent most of their time between their 40 triggers. Of the 6,538
-crossings of ``target_first_block_auto1``, 5,200 lay in the gaps of 100 to 160 crossings between
-triggers, 500 in the latency before the first trigger and about 800 in the counter reads and the quiet
-end, and the model's construction took under 0.1 s. The gaps are now 60 to 90 crossings, 80 to 110
-in request mode, and the report still requires the lane to be idle before each event. The run took
-12.6 s of CPU time instead of 31.5 s over 4,438 crossings, with both changes.
+Counted with uprobes on the wrapper's functions, and on ``top_smoke`` also with debugger breakpoint
+counts, each block was evaluated 2.006 times per crossing over the 470 crossings of ``top_smoke``
+and 2.001 times over the 3,689 of ``top_single_hits``, where the build without the rewrite gave
+21.99 and 22.00. Its scheduler's NBA step ran 3 times per crossing instead of 23, and the top's
+evaluation 20 times in both builds. These counts were taken before ``m_hit_ready`` joined the list.
+The region logic runs once per crossing in both builds, and the remaining time is mostly that region
+logic, which the evaluation count cannot reduce further.
 
 Release 1.3's runner lost the rewrite during the compile. The run-time library's cache key
 (section 9.1) was read with ``make -n -B`` from the model's makefile, and make remakes a makefile
@@ -1543,6 +1552,32 @@ that it reads even under ``-n``. The hierarchical makefile holds a rule for the 
 Verilator's own. The key is now read with the top's makefile held as it is (``-o``). From a clean
 clone, the 37 full-matrix runs took 870 s of CPU time with the rewrite kept, where they took 1,432 s
 in the CI run of release 1.3 on the same machine, and ``target_trailer`` took 289 s instead of 467 s.
+
+The 37 full-matrix runs were made with the rewrite lost and with it kept, from the trees of the
+commits before and after that fix, side by side on the shared 8-core machine at a
+load of 12 to 29. Every log line of the 37 pairs was the same but for wall times and memory sizes.
+CPU times rise under such load, so the runs compare only within a pair. Some of them are listed
+below.
+
+=========================================== ============ ===========
+Run                                         Lost (s)     Kept (s)
+=========================================== ============ ===========
+``top_smoke``, 470 crossings                1.9          1.4
+``top_single_hits``, 3,689 crossings        15.7         10.6
+``top_random_traffic``                      26.7         17.8
+``target_overflow``                         99.4         59.2
+``target_busy``                             180.5        111.7
+``target_tree_trailer``                     323.4        213.2
+``target_trailer``                          493.4        314.2
+All 37 runs                                 1,482.9      943.8
+=========================================== ============ ===========
+
+The eight first-block runs spent most of their time between their 40 triggers. Of the 6,538
+crossings of ``target_first_block_auto1``, 5,200 lay in the gaps of 100 to 160 crossings between
+triggers, 500 in the latency before the first trigger and about 800 in the counter reads and the quiet
+end, and the model's construction took under 0.1 s. The gaps are now 60 to 90 crossings, 80 to 110
+in request mode, and the report still requires the lane to be idle before each event. The run took
+12.6 s of CPU time instead of 31.5 s over 4,438 crossings, with both changes.
 
 ``target_trailer`` counts luminosity with the full orbit and k = 4, and its triggers go on until
 nibble 1 has ended, so the run takes 115,790 crossings. It took 365 s of CPU time, where the trailer

@@ -25,7 +25,7 @@ start=$SECONDS
 # seen before. A compile job takes one group file of a build. A job starts only
 # while its peak and those of the running jobs fit in nine tenths of the
 # machine's memory.
-mem_verilate=1400         # one verilation, core column unit bench 1,248
+mem_verilate=2200         # one verilation, two-chip model 1,974
 mem_compile=2500          # one C++ compile job, one group file
 mem_verilator=200         # one Verilator run, target_trailer 161
 mem_sim=1800              # one simulator run on two core columns, 1,641
