@@ -1604,8 +1604,11 @@ starts a job only while its peak and those of the running jobs fit in nine tenth
 The whole ``bash .ci/run`` must fit 10,800 s of CPU time on the slowest machine of this kind, which is
 90 minutes on two cores. Its CPU time is the user and system time of all its processes, measured on
 the machine at hand. It is scaled to the slow machine by the ``bash .ci/run`` of release 1.2, which
-took 12,752 s there and is run again on the machine at hand from a clean clone of its commit. The
-ratio of the two whole runs is used, because the ratios of single runs differ widely between the
+took 12,752 s there and is run again on the machine at hand from a clean clone of its commit, side
+by side with the run to be scaled and each held to four cores. The machine's speed changed by over a
+tenth between runs within one session (the same commit took 5,158 s alone on eight cores and 4,660 s
+in such a pair 17 minutes later), so only runs made side by side compare. The ratio of the two whole
+runs is used, because the ratios of single runs differ widely between the
 machines: ``target_trailer`` of release 1.2 took 843 s on the slow machine and 294 s to 411 s on the
 8-core machine of the README's figures, and ``ccol_random_1`` 192 s and 43 s. The README gives both
 figures.

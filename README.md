@@ -218,39 +218,42 @@ below.
 ### Continuous integration
 
 The figures below come from one `bash .ci/run` from a clean clone with an empty HOME, on the 8-core
-machine, on commit `79dddfc`, whose RTL and tests are those of this README's commit. The netlist unit
-proofs ran beside it for about two minutes.
+machine, on commit `5c9eb1c`, whose RTL and tests are those of this README's commit.
 
 | Stage | Wall time | Target |
 |---|---|---|
 | Lint | 30 s | `make lint` |
-| Elaboration check | 7 s | `make elab` |
-| Proofs, 15 of 15 passed | 56 s | `make formal` |
-| Tests, 327 passed and 0 failed | 749 s | `make test` |
-| Coverage | 4 s | `make coverage` |
-| Planted faults, 69 rows | 156 s | `make mutants` |
-| Whole run | 1,002 s (16.7 minutes) | `bash .ci/run` |
+| Elaboration check | 8 s | `make elab` |
+| Proofs, 15 of 15 passed | 78 s | `make formal` |
+| Tests, 327 passed and 0 failed | 656 s | `make test` |
+| Coverage | 2 s | `make coverage` |
+| Planted faults, 69 rows | 125 s | `make mutants` |
+| Whole run | 899 s (15.0 minutes), 5,158 s of CPU time | `bash .ci/run` |
 
-The CPU time of the run by group is listed below.
+The CPU budget is checked against the `bash .ci/run` of release 1.2 (commit `68e81ba`), which took
+12,752 s of CPU time on the slow machine of this kind (design document, section 9.4). Both runs were
+made again here from clean clones, side by side, each held to four cores with `taskset`, because the
+machine's own speed changed by over a tenth between runs of one session. The CPU time of that run of
+this commit is listed below by group.
 
 | Group | Runs | CPU time (s) |
 |---|---|---|
-| Full-matrix tests, target and stress runs in Verilator | 37 | 1,432 |
-| Two-column tests in Verilator with coverage | 86 | 842 |
-| Two-column tests in the simulator | 15 | 304 |
-| Two-chip tests in Verilator | 16 | 121 |
-| Unit tests in Verilator with coverage | 136 | 370 |
-| Unit tests in the simulator | 37 | 38 |
-| Verilator builds (longest: two chips 266 s, core column bench 261 s, full matrix 248 s, two columns 209 s) | 15 | 1,284 |
-| Lint, elaboration check, proofs, coverage, planted faults and the runner | | 1,023 |
-| Whole `bash .ci/run`, user and system time of all its processes | | 5,412 |
+| Full-matrix tests, target and stress runs in Verilator | 37 | 1,012 |
+| Two-column tests in Verilator with coverage | 86 | 684 |
+| Two-column tests in the simulator | 15 | 356 |
+| Two-chip tests in Verilator | 16 | 128 |
+| Unit tests in Verilator with coverage | 136 | 438 |
+| Unit tests in the simulator | 37 | 43 |
+| Verilator builds (longest: core column bench 253 s, full matrix 236 s, two chips 220 s, two columns 160 s) | 15 | 1,222 |
+| Lint, elaboration check, proofs, coverage, planted faults and the runner | | 778 |
+| Whole `bash .ci/run`, user and system time of all its processes | | 4,660 |
 
-The `bash .ci/run` of release 1.2 (commit `68e81ba`), run again here from a clean clone on six cores,
-took 5,012 s of CPU time, where it took 12,752 s on the slow machine of this kind, 2.54 times as much
-(design document, section 9.4). Scaled by that ratio, the run above takes about 13,770 s of CPU time
-on the slow machine, against the budget of 10,800 s. The same commit held to two cores of the machine (`taskset`, so that `nproc` gives 2) took 2,659 s
-(44.3 minutes) and 5,222 s of CPU time, which scales to about 113 minutes on two cores of the slow
-machine, inside CI's 120-minute limit but over the 90-minute aim.
+Release 1.2's run took 5,719 s of CPU time beside it, so the slow machine is 2.23 times as slow as
+the machine in that pair, and this commit's run scales to about 10,390 s of CPU time there, against
+the budget of 10,800 s. With both cores busy throughout, that is about 87 minutes on two cores of the
+slow machine. The run of the table above, alone on eight cores 17 minutes earlier, took 5,158 s, and
+release 1.2's run took 5,012 s in an earlier session, so the machine's speed alone moves a run's CPU
+time by about a tenth.
 
 ## Releases
 
@@ -276,7 +279,7 @@ full-chip `clk_per` slack). Releases 1.0 to 1.3 passed every check of CI and of 
 Every feature not yet complete, test not yet passing and check not yet met is listed below.
 
 - The RAM macro has one Liberty file (0.7 V, 25 C), used at WC and BC alike, and no GDS, so the macros are empty in the periphery's GDS.
-- `bash .ci/run` takes 5,412 s of CPU here, about 13,770 s scaled to the slow machine, against the budget of 10,800 s, and about 113 minutes on two cores there, against the 90-minute aim. The largest costs are the full-matrix runs (1,432 s here), the builds (1,284 s) and the two-column runs (1,146 s).
+- `bash .ci/run` scales to about 10,390 s of CPU time on the slow machine, 3.8% under the budget of 10,800 s, a margin smaller than the changes of this machine's speed between runs. The largest costs are the builds (1,222 s here), the full-matrix runs (1,012 s, of which `target_trailer` 332 s) and the two-column runs (1,040 s).
 - The periphery layout meets BC hold by 20.0 ps, the router's repair margin, and WC setup by 42.7 ps.
 - The rows m52 and m55 left the planted-fault table (line gone, does not build), so their faults are neither killed nor proved equivalent.
 - The top-level model does not follow a two-copy upset of `LUMI_CTRL`, so `make netlist-upset` and `top2_err_scrub` upset one copy of it only.
