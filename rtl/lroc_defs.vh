@@ -308,6 +308,49 @@
 `define LROC_SCR_TAP_B        57
 `define LROC_SCR_SEED         58'h3FF_FFFF_FFFF_FFFF
 `define LROC_SVC_WINDOW       8
+`define LROC_SYNC_W           2
+`define LROC_FRAME_W          66
+
+// chip ID in the service blocks
+`define LROC_RB_ID            31:28
+`define LROC_MB_ID            3:0
+`define LROC_LH_ID            7:4
+`define LROC_LD_ID            55:52
+
+// tagged data block payload
+`define LROC_TB_ID            63:60
+`define LROC_TB_START         59
+`define LROC_TB_AREA_W        59
+
+// -----------------------------------------------------------------------------
+// Merging input
+// -----------------------------------------------------------------------------
+`define LROC_BT_BREAK         8'h78
+`define LROC_BRK_ID           55:52
+`define LROC_BRK_CAUSE        45:40
+`define LROC_BRK_DROPPED      15:0
+`define LROC_BRK_CAUSE_W      6
+`define LROC_BRK_DROPPED_W    16
+
+// break causes
+`define LROC_CAUSE_FULL       0
+`define LROC_CAUSE_HEADER     1
+`define LROC_CAUSE_TYPE       2
+`define LROC_CAUSE_OWN_ID     3
+`define LROC_CAUSE_UNLOCK     4
+`define LROC_CAUSE_ENABLE     5
+
+// block lock in the manner of 64b/66b, and forwarding qualification
+`define LROC_LOCK_VALID       64
+`define LROC_UNLOCK_WINDOW    64
+`define LROC_UNLOCK_INVALID   16
+`define LROC_QUALIFY_BLOCKS   64
+
+// forwarding queue, blocks with their sync headers
+`ifndef LROC_MERGE_DEPTH
+`define LROC_MERGE_DEPTH      40
+`endif
+`define LROC_MERGE_AW         6
 
 // -----------------------------------------------------------------------------
 // Luminosity counts
@@ -388,6 +431,7 @@
 `define LROC_REG_PIX_CMD      8'h12
 `define LROC_REG_PIX_RDATA    8'h13
 `define LROC_REG_LUMI_CTRL    8'h14
+`define LROC_REG_MERGE        8'h15
 `define LROC_REG_CFG_LAST     8'h1F
 
 `define LROC_REG_CNT_FRAMES   8'h20
@@ -411,6 +455,11 @@
 `define LROC_REG_LUMI_STATUS  8'h35
 `define LROC_REG_LUMI_NIBBLE  8'h36
 `define LROC_REG_CHIP_ID      8'h37
+`define LROC_REG_CNT_MRG_HDR  8'h38
+`define LROC_REG_CNT_MRG_TYPE 8'h39
+`define LROC_REG_CNT_MRG_OWN  8'h3A
+`define LROC_REG_CNT_MRG_LOCK 8'h3B
+`define LROC_REG_CNT_MRG_FULL 8'h3C
 `define LROC_REG_CNT_CLEAR    8'h3F
 `define LROC_REG_CNT_LOSS0    8'h40
 
@@ -434,6 +483,11 @@
 `define LROC_ST_STAMP_VALID   3
 `define LROC_ST_BC_SYNCED     4
 `define LROC_ST_TAGS_CHECKED  5
+`define LROC_ST_MERGE_LOCKED  6
+
+// chip ID register, with the tagged strap above the ID
+`define LROC_CHIP_TAGGED      4
+`define LROC_MERGE_FORWARD    0
 
 // luminosity control and status bits
 `define LROC_LUMI_CTRL_W      8
