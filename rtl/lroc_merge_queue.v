@@ -91,7 +91,7 @@ module lroc_merge_queue (
   assign cause_queue = (CAUSE_FULL & {CAUSE_W{lost}}) | (CAUSE_ENABLE & {CAUSE_W{enable_now}});
   assign cause_now = cause_block | cause_queue;
   assign begin_now = ~gap_reg & (cause_now != {CAUSE_W{1'b0}});
-  assign brk_write = room & (owed_reg | begin_now);
+  assign brk_write = room & (owed_reg | begin_now) & ~disable_now;
 
   assign cause_sum = (owed_reg ? cause_reg : {CAUSE_W{1'b0}}) | cause_now;
   assign dropped_base = owed_reg ? dropped_reg : {COUNT_W{1'b0}};

@@ -19,3 +19,4 @@ dv/checkers/lroc_lane_chk.sv
 dv/checkers/lroc_stripe_chk.sv
 dv/checkers/lroc_eoc_chk.sv
 dv/checkers/lroc_lumi_chk.sv
+dv/checkers/lroc_merge_chk.sv
