@@ -31,7 +31,8 @@ module lroc_merge_chk (
     input wire [                    `LROC_SYNC_W+`LROC_BLOCK_W-1:0] write_block,
     input wire                                                      fwd_on,
     input wire                                                      gap,
-    input wire                                                      owed
+    input wire                                                      owed,
+    input wire [                             `LROC_BRK_CAUSE_W-1:0] owed_cause
 );
 
   localparam FRAME_W = `LROC_SYNC_W + `LROC_BLOCK_W;
@@ -184,11 +185,12 @@ module lroc_merge_chk (
   assign brk_prompt_ok = ~((owed_reg | begin_now) & ~used[DEPTH-1] & ~disable_now) | brk_write;
   assign gap_in_ok     = ~blk_write | (brk_in_reg == gaps_in_reg);
 
-  // helper for induction, the model's state is the unit's
+  // helper for induction, the model's state is the unit's, and an owed break
+  // has its cause
   wire model_ok;
 
   assign model_ok = (fwd_on_reg == fwd_on) & (gap_reg == gap) & (owed_reg == owed) &
-      (~owed_reg | gap_reg);
+      (~owed_reg | gap_reg) & (~owed_reg | (owed_cause != {CAUSE_W{1'b0}}));
 
   // ---------------------------------------------------------------------------
   // Entry kinds and tracked entry
@@ -267,6 +269,29 @@ module lroc_merge_chk (
     end
   endfunction
 
+  // every break in the queue has its form
+  function breaks_formed;
+    input [DEPTH-1:0] kinds;
+    input [DEPTH*FRAME_W-1:0] blocks;
+    input [LEVEL_W-1:0] upto;
+    input [`LROC_CHIP_ID_W-1:0] id;
+    integer j;
+    // only the fields that mark a break are compared
+    /* verilator lint_off UNUSEDSIGNAL */
+    reg [FRAME_W-1:0] block;
+    /* verilator lint_on UNUSEDSIGNAL */
+    begin
+      breaks_formed = 1'b1;
+      for (j = 0; j < DEPTH; j = j + 1) begin
+        block = blocks[j*FRAME_W+:FRAME_W];
+        if ((j < upto) && kinds[j] && !((block[FRAME_W-1-:`LROC_SYNC_W] == `LROC_SYNC_CTRL) &&
+            (block[`LROC_BLOCK_W-1-:8] == `LROC_BT_BREAK) && (block[`LROC_BRK_ID] == id))) begin
+          breaks_formed = 1'b0;
+        end
+      end
+    end
+  endfunction
+
   wire [RUN_W:0] track_breaks;
   wire [RUN_W:0] tail_breaks;
   wire           order_ok;
@@ -277,6 +302,7 @@ module lroc_merge_chk (
   wire           slot_ok;
   wire           expect_ok;
   wire           brk_in_ok;
+  wire           kinds_ok;
 
   assign track_breaks = breaks_after_fwd(kind_reg, ahead_reg);
   assign tail_breaks = breaks_after_fwd(kind_reg, level);
@@ -310,6 +336,7 @@ module lroc_merge_chk (
   assign expect_ok = ~track_reg | track_brk_reg |
       (track_breaks[RUN_W] ? (track_breaks[RUN_W-1:0] == expect_reg) :
       ((brk_out_reg + track_breaks[RUN_W-1:0]) == expect_reg));
+  assign kinds_ok = breaks_formed(kind_reg, entries, level, chip_id);
   assign brk_in_ok = (brk_in_reg + {{(RUN_W - 1) {1'b0}}, owed_reg} == gaps_in_reg) &
       (tail_breaks[RUN_W] ? (tail_breaks[RUN_W-1:0] == brk_in_reg) :
       ((brk_out_reg + tail_breaks[RUN_W-1:0]) == brk_in_reg));
@@ -363,6 +390,7 @@ module lroc_merge_chk (
       f_brk_out : assert (brk_out_ok);
       f_expect : assert (expect_ok);
       f_brk_in : assert (brk_in_ok);
+      f_kinds : assert (kinds_ok);
       f_slot : assert (slot_ok);
       f_model : assert (model_ok);
       f_break_form : assert (break_form_ok);
@@ -443,6 +471,10 @@ module lroc_merge_chk (
   a_slot :
   assert property (@(posedge clk_per) disable iff (check_off) slot_ok)
   else $error("tracked entry changed in the queue");
+
+  a_kinds :
+  assert property (@(posedge clk_per) disable iff (check_off) kinds_ok)
+  else $error("break block in the queue with wrong fields");
 
   a_model :
   assert property (@(posedge clk_per) disable iff (check_off) model_ok)
@@ -529,5 +561,6 @@ bind lroc_merge lroc_merge_chk u_merge_chk (
     .write_block(u_queue.write_block),
     .fwd_on     (u_queue.fwd_on_reg),
     .gap        (u_queue.gap_reg),
-    .owed       (u_queue.owed_reg)
+    .owed       (u_queue.owed_reg),
+    .owed_cause (u_queue.cause_reg)
 );
