@@ -39,14 +39,14 @@ module lroc_merge_ftop (
   // ---------------------------------------------------------------------------
   // Unit
   // ---------------------------------------------------------------------------
-  wire                       locked;
-  wire                       m_fwd_valid;
-  wire [  `LROC_FRAME_W-1:0] m_fwd_block;
-  wire [    `LROC_CNT_W-1:0] cnt_header;
-  wire [    `LROC_CNT_W-1:0] cnt_type;
-  wire [    `LROC_CNT_W-1:0] cnt_own;
-  wire [    `LROC_CNT_W-1:0] cnt_lock;
-  wire [    `LROC_CNT_W-1:0] cnt_full;
+  wire                     locked;
+  wire                     m_fwd_valid;
+  wire [`LROC_FRAME_W-1:0] m_fwd_block;
+  wire [  `LROC_CNT_W-1:0] cnt_header;
+  wire [  `LROC_CNT_W-1:0] cnt_type;
+  wire [  `LROC_CNT_W-1:0] cnt_own;
+  wire [  `LROC_CNT_W-1:0] cnt_lock;
+  wire [  `LROC_CNT_W-1:0] cnt_full;
 
   lroc_merge u_merge (
       .clk_per    (clk_per),
