@@ -25,6 +25,9 @@ module lroc_merge_queue (
   localparam CAUSE_W = `LROC_BRK_CAUSE_W;
   localparam COUNT_W = `LROC_BRK_DROPPED_W;
   localparam [COUNT_W-1:0] COUNT_MAX = {COUNT_W{1'b1}};
+  localparam [COUNT_W-1:0] COUNT_ZERO = 0;
+  localparam [COUNT_W-1:0] COUNT_ONE = 1;
+  localparam [COUNT_W-1:0] COUNT_TWO = 2;
   localparam [CAUSE_W-1:0] CAUSE_ENABLE = 1 << `LROC_CAUSE_ENABLE;
   localparam [CAUSE_W-1:0] CAUSE_FULL = 1 << `LROC_CAUSE_FULL;
 
@@ -61,6 +64,7 @@ module lroc_merge_queue (
   // events of its gap up to and including the cycle in which it is queued.
   reg  [CAUSE_W-1:0] cause_reg;
   reg  [COUNT_W-1:0] dropped_reg;
+  reg  [COUNT_W-1:0] dropped_up_reg;
   reg                gap_reg;
   reg                owed_reg;
 
@@ -76,9 +80,12 @@ module lroc_merge_queue (
   wire [CAUSE_W-1:0] cause_now;
   wire               begin_now;
   wire [CAUSE_W-1:0] cause_sum;
+  wire [COUNT_W-1:0] dropped_up2;
   wire [COUNT_W-1:0] dropped_base;
-  wire               dropped_step;
+  wire [COUNT_W-1:0] dropped_base_up;
+  wire [COUNT_W-1:0] dropped_base_up2;
   wire [COUNT_W-1:0] dropped_sum;
+  wire [COUNT_W-1:0] dropped_sum_up;
   wire [FRAME_W-1:0] break_block;
 
   // a block with a cause is never forwarded, and only a dropped idle is quiet
@@ -94,9 +101,14 @@ module lroc_merge_queue (
   assign brk_write = room & (owed_reg | begin_now) & ~disable_now;
 
   assign cause_sum = (owed_reg ? cause_reg : {CAUSE_W{1'b0}}) | cause_now;
-  assign dropped_base = owed_reg ? dropped_reg : {COUNT_W{1'b0}};
-  assign dropped_step = counted & (dropped_base != COUNT_MAX);
-  assign dropped_sum = dropped_step ? dropped_base + 1'b1 : dropped_base;
+  // The count is kept with its successor, so the block of the cycle only
+  // selects and no adder sits between the block flags and the queue entries.
+  assign dropped_up2 = (dropped_up_reg == COUNT_MAX) ? COUNT_MAX : dropped_up_reg + 1'b1;
+  assign dropped_base = owed_reg ? dropped_reg : COUNT_ZERO;
+  assign dropped_base_up = owed_reg ? dropped_up_reg : COUNT_ONE;
+  assign dropped_base_up2 = owed_reg ? dropped_up2 : COUNT_TWO;
+  assign dropped_sum = counted ? dropped_base_up : dropped_base;
+  assign dropped_sum_up = counted ? dropped_base_up2 : dropped_base_up;
 
   reg [`LROC_BLOCK_W-1:0] break_payload;
 
@@ -112,10 +124,11 @@ module lroc_merge_queue (
 
   always @(posedge clk_per) begin
     if (rst_per || disable_now) begin
-      gap_reg     <= 1'b0;
-      owed_reg    <= 1'b0;
-      cause_reg   <= {CAUSE_W{1'b0}};
-      dropped_reg <= {COUNT_W{1'b0}};
+      gap_reg        <= 1'b0;
+      owed_reg       <= 1'b0;
+      cause_reg      <= {CAUSE_W{1'b0}};
+      dropped_reg    <= COUNT_ZERO;
+      dropped_up_reg <= COUNT_ONE;
     end else begin
       if (blk_write) gap_reg <= 1'b0;
       else if (begin_now) gap_reg <= 1'b1;
@@ -124,11 +137,13 @@ module lroc_merge_queue (
       else if (begin_now) owed_reg <= 1'b1;
 
       if ((owed_reg || begin_now) && !brk_write) begin
-        cause_reg   <= cause_sum;
-        dropped_reg <= dropped_sum;
+        cause_reg      <= cause_sum;
+        dropped_reg    <= dropped_sum;
+        dropped_up_reg <= dropped_sum_up;
       end else begin
-        cause_reg   <= {CAUSE_W{1'b0}};
-        dropped_reg <= {COUNT_W{1'b0}};
+        cause_reg      <= {CAUSE_W{1'b0}};
+        dropped_reg    <= COUNT_ZERO;
+        dropped_up_reg <= COUNT_ONE;
       end
     end
   end
