@@ -43,6 +43,9 @@ Port           Dir   Width       Domain     Function
 ``rst_bx_n``   in    1           async      Matrix reset, active low
 ``cmd_i``      in    4           clk_bx     Command bits of one crossing from the clock-recovery circuit
 ``chip_id_i``  in    4           static     Chip ID strap pins (section 4.5)
+``tagged_i``   in    1           static     Tagged-block strap pin (section 12.1)
+``merge_i``    in    32          clk_bx     Lane word of the merging input from its deserializer
+                                            (section 12)
 ``disc_i``     in    P           async      Discriminator outputs, one per pixel
 ``inj_o``      out   P           clk_per    Injection strobes, one per pixel
 ``trim_o``     out   5 P         clk_bx     Threshold trim values, five bits per pixel
@@ -53,8 +56,9 @@ Port           Dir   Width       Domain     Function
 ``cmd_i`` is driven on the rising ``clk_bx`` edge that starts a crossing and is sampled by the chip
 at the next rising edge. ``lane_o`` and ``busy_o`` change only at the rising ``clk_bx`` edge that
 starts a crossing and hold their value for that crossing. ``trim_o`` changes only at a rising
-``clk_bx`` edge. ``inj_o`` changes at rising ``clk_per`` edges. ``chip_id_i`` is tied at the module
-and is sampled only in the last ``clk_per`` cycle of a periphery reset (section 4.5).
+``clk_bx`` edge. ``inj_o`` changes at rising ``clk_per`` edges. ``merge_i`` is driven like ``cmd_i``.
+``chip_id_i`` and ``tagged_i`` are tied at the module and are sampled only in the last ``clk_per``
+cycle of a periphery reset (sections 4.5 and 12.1).
 
 2.3 Pixel addressing
 --------------------
@@ -106,7 +110,9 @@ Reset            Effect
                  reload. Pixel configuration is kept. Luminosity counting is disabled, both histogram
                  banks are cleared and no luminosity block is sent (section 10.5). The chip ID is
                  taken from ``chip_id_i`` again, and the next command trigger is not tag-checked
-                 (section 4.6).
+                 (section 4.6). The tagged bit is taken from ``tagged_i`` again, ``FORWARD`` is
+                 cleared, the forwarding queue is emptied and the merging input loses lock
+                 (section 12.7).
 ``rst_bx_n``     Regions, pixel configuration, column bases and end-of-column FIFOs return to their
                  defaults. The discriminator inputs are ignored. Events already in the trigger table are
                  still emitted, in order, with the matrix-reset flag in their trailer and without the hits
@@ -126,6 +132,7 @@ command can take effect in crossing ``E + 21`` at the earliest.
 
 No port accepts a transfer while the logic behind it is in reset. Commands are not decoded, hits are
 not stored and lanes send zero words (periphery reset) or carry no hits of the matrix (matrix reset).
+``merge_i`` is ignored during a periphery reset, and a matrix reset has no effect on merging.
 
 4 Command interface
 ===================
@@ -584,6 +591,10 @@ most ``PACK_HOLD`` crossings and is then closed with padding. A one-crossing eve
 has a header, a trailer and 3.7 hits of about 26 bits, about 180 bits with the sync headers, under the
 200-bit figure of the requirements.
 
+A chip strapped to tagged blocks packs its records into the 59-bit record areas of tagged data blocks
+and closes the block that holds an event's trailer at once with padding, without waiting for
+``PACK_HOLD``, so every event begins a block (section 12.1).
+
 6.6 Tree records
 ----------------
 
@@ -673,16 +684,22 @@ data block and 10 for a control block. A control block has its type in payload b
 ============= ======= =================================================================
 Block         Type    Payload
 ============= ======= =================================================================
-Data          --      64 bits of the event stream
+Data          --      64 bits of the event stream. Tagged: chip ID in 63:60, ``START`` in
+                      59, 59 bits of the event stream in 58:0 (section 12.1)
 Idle          0x1E    Zero in bits 55:0
 Register      0x33    Address in 55:48, data in 47:32, chip ID in 31:28, zero in 27:0
 Monitoring    0x4B    Status in 55:40, bunch count in 39:28, counter address in 27:20,
-                      counter value in 19:4, zero in 3:0
+                      counter value in 19:4, chip ID in 3:0
 Lumi header   0x55    Nibble number in 55:40, orbits integrated in 39:20, number of bins
-                      in 19:8, flags in 7:0 (section 10.6)
-Lumi data     0x66    Word index in 50:40, bin ``2w`` in 37:19, bin ``2w + 1`` in 18:0,
-                      zero elsewhere (section 10.6)
+                      in 19:8, chip ID in 7:4, flags in 3:0 (section 10.6)
+Lumi data     0x66    Chip ID in 55:52, word index in 50:40, bin ``2w`` in 37:19, bin
+                      ``2w + 1`` in 18:0, zero elsewhere (section 10.6)
+Break         0x78    Chip ID in 55:52, gap causes in 45:40, dropped blocks in 15:0, zero
+                      elsewhere (section 12.5)
 ============= ======= =================================================================
+
+Every control block other than idle carries the chip ID of the chip that formed it, tagged or not,
+so a receiver can tell the service blocks of two chips apart on one lane.
 
 7.2 Scrambler and gearbox
 -------------------------
@@ -718,8 +735,10 @@ block of the new count.
 
 Register, monitoring and luminosity blocks are service blocks and are sent on lane 0 only. Lane 0
 sends a service block only if none of its seven previous blocks was a service block, so they take at
-most one eighth of the lane. A waiting service block goes before waiting data blocks when the share
-allows it.
+most one eighth of the lane. Lane 0 chooses each block in the following order: the held service
+block when the share allows it, a forwarded block of the merging input (section 12.4), a data block,
+and otherwise an idle block. Forwarded blocks count as neither service nor data blocks for the share
+and for striping.
 
 Lane 0 holds one service block for its next slot. The held block is chosen from the waiting blocks
 in the cycle in which the block held before it is sent, or at once when none is held. A register
@@ -735,7 +754,7 @@ the register block of each of its reads leaves lane 0 within 40 crossings of the
 read takes effect, with luminosity counting on or off and at every nibble length. Monitoring blocks
 are sent every ``MON_INTERVAL`` crossings and step through the counters 0x20 to 0x2B and then
 ``CNT_LOSS[0]`` to ``CNT_LOSS[N_COL-1]``, starting at 0x20 after a periphery reset. ``CNT_LUMI_EXT``
-is not in this rotation. A monitoring block that cannot leave when it falls due waits. At most one
+and the counters of the merging input (0x38 to 0x3C) are not in this rotation. A monitoring block that cannot leave when it falls due waits. At most one
 monitoring block waits besides the held block, so blocks that fall due meanwhile are merged into that
 one. A monitoring block's status, bunch count and counter value are taken in one crossing, at most 40
 crossings before the block leaves, so the bunch count dates the counter value. A sample taken in the crossing in
@@ -807,8 +826,8 @@ progress.
 
 Registers have 8-bit addresses and 16 bits of data. Writes take effect in the crossing given in
 section 4.3. Writes to read-only or unused addresses are ignored, and reads of unused addresses return
-zero. Every bit of the configuration registers 0x01 to 0x12 and 0x14 and of the chip ID is stored
-three times. The
+zero. Every bit of the configuration registers 0x01 to 0x12, 0x14 and 0x15 and of ``CHIP_ID`` (the chip
+ID and the tagged bit) is stored three times. The
 majority of the three drives the logic and is written back into all three copies every ``clk_per``
 cycle, and every cycle in which a register needed a correction is counted. An upset of one copy is
 therefore corrected in the next cycle and changes nothing else. When two copies of a bit are upset in
@@ -848,6 +867,8 @@ Address Name             Access Reset    Fields
 0x13    PIX_RDATA        RO     0        Result of the last read access
 0x14    LUMI_CTRL        RW     0        0 luminosity counting enabled, 7:4 nibble length ``k``
                                          (``2^k`` orbits), values below 4 act as 4
+0x15    MERGE            RW     0        0 ``FORWARD``: forward the merging input's blocks on lane 0,
+                                         on a tagged chip only (section 12.4)
 0x20    CNT_FRAMES       RO     0        Dropped frames
 0x21    CNT_LOST         RO     0        Lost triggers
 0x22    CNT_TAGERR       RO     0        Tag errors
@@ -862,7 +883,8 @@ Address Name             Access Reset    Fields
 0x2B    CNT_TRUNC        RO     0        Truncated events
 0x2C    CNT_LUMI_EXT     RO     0        Extended luminosity nibbles
 0x30    STATUS           RO     --       0 locked, 1 busy, 2 desync, 3 stamps valid, 4 BCRs checked,
-                                         5 tags checked (section 4.6)
+                                         5 tags checked (section 4.6), 6 merging input locked
+                                         (section 12.2)
 0x31    EVCNT_LO         RO     0        Next event count, bits 15:0
 0x32    EVCNT_HI         RO     0        Next event count, bits 31:16
 0x33    BCNT             RO     --       Bunch count of the crossing of the read
@@ -872,7 +894,13 @@ Address Name             Access Reset    Fields
 0x36    LUMI_NIBBLE      RO     0        Number of the nibble being counted, 0 while none is
                                          counted
 0x37    CHIP_ID          RO     --       3:0 chip ID taken from ``chip_id_i`` at the last periphery
-                                         reset (section 4.5)
+                                         reset (section 4.5), 4 tagged, taken from ``tagged_i``
+                                         (section 12.1)
+0x38    CNT_MRG_HDR      RO     0        Invalid sync headers of the merging input while locked
+0x39    CNT_MRG_TYPE     RO     0        Merging-input control blocks of unknown type dropped
+0x3A    CNT_MRG_OWN      RO     0        Merging-input blocks with this chip's ID dropped
+0x3B    CNT_MRG_LOCK     RO     0        Losses of lock of the merging input
+0x3C    CNT_MRG_FULL     RO     0        Merging-input blocks lost to a full forwarding queue
 0x3F    CNT_CLEAR        WO     --       Writing bit 0 set clears every counter
 0x40+c  CNT_LOSS[c]      RO     0        Region losses in core column ``c``
 ======= ================ ====== ======== ===========================================================
@@ -1081,7 +1109,8 @@ Bits    Field              Value
 55:40   Nibble number      Section 10.2
 39:20   Orbits integrated  Orbit starts of the nibble, saturating at ``2^20 - 1``
 19:8    Number of bins     Highest bunch count of the nibble plus one
-7:0     Flags              Bits 3:0 as in section 10.3, bits 7:4 zero
+7:4     Chip ID            Section 4.5
+3:0     Flags              Section 10.3
 ======= ================== =========================================================================
 
 The data block of word ``w`` has the payload below. Bits not listed are zero.
@@ -1090,6 +1119,7 @@ The data block of word ``w`` has the payload below. Bits not listed are zero.
 Bits    Field              Value
 ======= ================== =========================================================================
 63:56   Type               0x66
+55:52   Chip ID            Section 4.5
 50:40   Word index         ``w``
 37:19   Bin ``2w``         Count of bunch count ``2w``, saturating at ``2^19 - 1``
 18:0    Bin ``2w + 1``     Count of bunch count ``2w + 1``, saturating at ``2^19 - 1``
@@ -1184,9 +1214,200 @@ the same tag                                             Requested slots (sectio
 Read request addressed to another chip in the crossing   The request has no effect here, so the timeout fires
 of this chip's timeout of that tag                       and the slot enters Dropping (section 5.7)
 ``chip_id_i`` changed while the chip runs                No effect until the next periphery reset
-Upset of one copy of the chip ID                         Corrected in the next cycle and counted in
-                                                         ``CNT_CORRECT``. The vote decides every address
-                                                         compare, so no command changes its effect
-First command trigger after a periphery reset            Takes the frame's tag without a check and keeps the
-                                                         event count (section 4.6)
+Forwarded block and held service block at one lane 0     The service block goes when the share allows it, and
+pick                                                     the forwarded block takes the next slot (section 12.4)
+Gap that begins while the forwarding queue is full       The break block enters as soon as an entry frees, ahead
+                                                         of any block arriving then. Blocks arriving before it
+                                                         are lost, counted in ``CNT_MRG_FULL`` when forwardable,
+                                                         and counted in its dropped count (section 12.5)
+``FORWARD`` cleared inside a gap                         A break block already queued is sent. A break not yet
+                                                         queued is discarded with the gap. Setting ``FORWARD``
+                                                         again begins a new gap with its own break block
+Periphery reset of this chip with blocks queued          The queue is emptied and its blocks are lost without a
+                                                         break block. ``FORWARD`` is 0 after the reset, and the
+                                                         write that sets it sends a break block (section 12.7)
+Periphery reset of the neighbor inside a forwarded event Its zero words are invalid headers. The first of them
+                                                         begins a gap and queues a break block, so a receiver
+                                                         discards the partial event. Forwarding resumes after
+                                                         64 valid headers of the neighbor's new stream
+``LANES`` write with forwarded blocks waiting            Forwarding on lane 0 goes on unchanged. Forwarded
+                                                         blocks do not count in the striping of section 7.3
+Block with this chip's ID as the first block after a     Dropped and counted in ``CNT_MRG_OWN``. The gap goes
+gap                                                      on, and its break block, already queued or still
+                                                         waiting, is the only one sent for it
+Two causes of a gap before its break block is queued     One break block, with both cause flags set
+Invalid header or own-ID block after the break block of  No further break block. The gap ends at the next
+a gap was queued                                         forwarded block
+``tagged_i`` changed while the chip runs                 No effect until the next periphery reset
 ======================================================== ========================================================
+
+12 Merging input
+================
+
+Two chips of a module can share one output link. A chip with forwarding on receives the lane 0 of a
+neighbor chip on ``merge_i`` and sends every block of it that is not idle on its own lane 0 between
+its own blocks. Both chips take their clocks from the same command line, so the neighbor's blocks
+arrive at exactly the rate of this chip's lane, at an unknown bit and block alignment. No signal goes
+back to the neighbor.
+
+12.1 Tagged blocks
+------------------
+
+A receiver must tell whose block each one is and must be able to resume a chip's events after a gap.
+Each chip therefore takes a tagged bit from ``tagged_i`` through a synchronizer in the last ``clk_per``
+cycle of a periphery reset and holds it with the chip ID in the voted ``CHIP_ID`` register (bit 4)
+until the next periphery reset. A change of the pin at any other time has no effect. Untagged blocks,
+the default, are those of release 1.3.
+
+On a tagged chip every data block has the payload below. The records of an event follow one another
+across blocks within the event as in section 6.5, over the 59-bit record areas.
+
+======= ================== =========================================================================
+Bits    Field              Value
+======= ================== =========================================================================
+63:60   Chip ID            Section 4.5
+59      ``START``          1 on the first block of an event, whose record area begins with the header
+58:0    Record area        59 bits of the event stream, bit 58 first
+======= ================== =========================================================================
+
+The packer of a tagged chip closes the block that holds an event's trailer at once, with padding, and
+does not wait for ``PACK_HOLD``. Every event therefore begins a block with ``START`` set. A
+one-crossing event at design occupancy then takes about 215 bits on the lane with its sync headers,
+against about 188 untagged.
+
+12.2 Receiver and block lock
+----------------------------
+
+The word of ``merge_i`` in crossing ``c`` is sampled like ``cmd_i``. Bit 31 comes first in the
+neighbor's bit stream, which holds its 66-bit blocks, sync header first, at any bit offset to the
+words. The receiver cuts the stream into 66-bit blocks. A sync header of 01 or 10 is valid, and 00 and
+11 are invalid. Block lock follows the manner of 64b/66b with the counts below. The lock search runs
+whenever the periphery is out of reset, so software can read the lock in ``STATUS`` bit 6 before it
+sets ``FORWARD``.
+
+==================== =======================================================================
+State                Rule
+==================== =======================================================================
+Not locked           A valid header adds one to the run of valid headers. The 64th valid
+                     header in a row locks. An invalid header clears the run and slips the
+                     block boundary by one bit.
+Locked               Blocks are counted in windows of 64 from the lock. The 16th invalid
+                     header within one window loses lock and slips one bit. A window with
+                     15 or fewer ends with the count cleared. Every invalid header is
+                     counted in ``CNT_MRG_HDR``, and every loss of lock in ``CNT_MRG_LOCK``.
+==================== =======================================================================
+
+From any alignment, lock takes one slip per invalid header and then 64 valid headers in a row. At a
+wrong alignment a stream of scrambled blocks shows an invalid header in about every second block, and
+at most 65 wrong alignments are passed, so the receiver locks after about 130 blocks on average and
+within 400 blocks (825 crossings) of the first block of such a stream. Words of zero never lock.
+
+The payload is descrambled by ``x^58 + x^39 + 1`` in stream order (section 7.2). The descrambler is
+self-synchronizing and needs no alignment.
+
+A block is qualified when it and the 63 blocks before it had valid headers at the current alignment.
+Only qualified blocks are forwarded, so an invalid header, a slip of the deserializer or a restart of
+the neighbor on a new alignment stops forwarding for at least 64 blocks, and a wrong alignment is
+qualified with a probability of ``2^-64``.
+
+12.3 Classification
+-------------------
+
+Each qualified block is classified by its sync header, its type and the chip ID of its format. Data
+blocks carry the ID in bits 63:60, which requires a tagged neighbor. The outcome of each class is
+given below.
+
+=========================================== ===================================================
+Block                                       Outcome
+=========================================== ===================================================
+Idle (0x1E)                                 Dropped, not counted, no gap
+Data, register, monitoring, luminosity      Forwarded when ``FORWARD`` is set on a tagged chip
+header or data, or break, with another ID
+The same with this chip's own ID            Dropped, counted in ``CNT_MRG_OWN``, gap
+Control block of another type               Dropped, counted in ``CNT_MRG_TYPE``, gap
+=========================================== ===================================================
+
+A break block received from a neighbor is forwarded unchanged, so chains are possible while their
+load fits section 12.4, but only two chips on one link are specified. The counters of the merging
+input count whether or not ``FORWARD`` is set, except ``CNT_MRG_FULL``. They are 16 bits wide,
+saturate and are cleared like every other counter (section 9.3).
+
+12.4 Forwarding
+---------------
+
+``FORWARD`` (``MERGE`` bit 0) enables forwarding and acts only on a tagged chip. Forwarded blocks
+enter a queue of 40 blocks in arrival order and are sent on lane 0 with their own sync headers, their
+payloads scrambled again by lane 0 (section 7.4). Lane 0 sends a forwarded block whenever its
+service share does not take the slot, ahead of the chip's own data blocks, so forwarded blocks get at
+least seven of every eight slots while they wait.
+
+The queue never loses a block while, in every ``N`` consecutive block slots of the merging input, at
+most ``38 + floor(7 N / 8)`` blocks are forwardable (``D - 2 + floor(7 N / 8)`` for a queue of ``D =
+40`` blocks). The neighbor's 64 events in flight at design occupancy with one-crossing windows, sent
+back to back with its own luminosity readout taking every eighth slot, make a run of about 240 to 260
+blocks, which needs ``D - 2`` of 30 to 33. A forwardable block that finds the queue full is lost,
+counted in ``CNT_MRG_FULL``, and begins a gap.
+
+A block whose last bit is in the ``merge_i`` word of crossing ``c`` leaves lane 0 by crossing
+``c + 8`` when the queue is empty. A register read of the neighbor that takes effect in crossing
+``R`` on the neighbor is therefore answered on this chip's lane 0 by crossing ``R + 40 + d + 8``,
+where ``d`` is the delay in crossings from the neighbor's lane word to this chip's ``merge_i``.
+
+At design occupancy and 1 MHz the tagged data of two chips take about 34% of lane 0 and their
+service blocks at most 25%.
+
+12.5 Gaps and break blocks
+--------------------------
+
+While forwarding is on, a gap in the forwarded stream begins when ``FORWARD`` is set, at an invalid
+header, at a loss of lock, or when a qualified block that is not idle is dropped (own ID, unknown
+type or full queue). It ends when the next forwarded block enters the queue. Every gap is marked by
+exactly one break block, queued in the cycle in which the gap begins or, when the queue is full, as
+soon as an entry frees, ahead of any block that arrives in that cycle. A cause that arises inside a
+gap whose break block is queued begins no new gap. The break block's payload is given below. Bits
+not listed are zero.
+
+======= ================== =========================================================================
+Bits    Field              Value
+======= ================== =========================================================================
+63:56   Type               0x78
+55:52   Chip ID            This chip's ID
+45:40   Causes             Bit 0 queue full, 1 invalid header, 2 unknown type, 3 own ID, 4 lock
+                           lost, 5 forwarding enabled, each set when that cause arose from the
+                           beginning of the gap until the break block was queued
+15:0    Dropped blocks     Blocks not forwarded, other than qualified idle blocks, from the
+                           beginning of the gap, its first included, until the break block was
+                           queued, saturating at 0xFFFF
+======= ================== =========================================================================
+
+Clearing ``FORWARD`` stops new blocks from entering the queue, and blocks already in it are sent. A
+break block not yet queued is discarded with its gap.
+
+12.6 Receiving a shared link
+----------------------------
+
+A receiver separates the blocks of lane 0 by the chip ID of each block (section 7.1). The data blocks
+of the chip that drives the link are merged with its other lanes in the order of section 7.3, which
+forwarded blocks do not enter. A break block tells the receiver that blocks of the chip behind that
+chip's merging input were lost. The receiver discards that chip's partial event and resumes at its
+next data block with ``START`` set. Events completed before the gap and every event that begins
+after it are whole.
+
+The rules of use are the following, because neither chip can detect a breach:
+
+* The chips of one link have distinct chip IDs.
+* The neighbor runs one lane (``LANES`` = 0) and is strapped to tagged blocks, as is the chip that
+  forwards.
+* One link carries two chips, at design occupancy.
+
+12.7 Resets and mode changes
+----------------------------
+
+A periphery reset of this chip empties the queue, loses lock, clears ``FORWARD`` and takes the tagged
+bit again from ``tagged_i``, so nothing is forwarded until software sets ``FORWARD`` again, and that
+write sends a break block. A matrix reset has no effect on merging. A periphery reset of the neighbor
+sends zero words, which are invalid headers, so forwarding stops at the first of them, a break block
+is sent, and forwarding resumes only after 64 valid headers of the neighbor's new stream, whatever
+the lock did meanwhile. Blocks that the neighbor sends within those 64 are not forwarded, and the
+events they begin are discarded by the receiver until the next ``START``. A write to ``LANES`` leaves
+forwarding on lane 0 unchanged.
