@@ -309,7 +309,7 @@
 `define LROC_SCR_SEED         58'h3FF_FFFF_FFFF_FFFF
 `define LROC_SVC_WINDOW       8
 `define LROC_SYNC_W           2
-`define LROC_FRAME_W          66
+`define LROC_BLKFRAME_W       66
 
 // chip ID in the service blocks
 `define LROC_RB_ID            31:28
