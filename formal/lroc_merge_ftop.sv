@@ -41,7 +41,7 @@ module lroc_merge_ftop (
   // ---------------------------------------------------------------------------
   wire                     locked;
   wire                     m_fwd_valid;
-  wire [`LROC_FRAME_W-1:0] m_fwd_block;
+  wire [`LROC_BLKFRAME_W-1:0] m_fwd_block;
   wire [  `LROC_CNT_W-1:0] cnt_header;
   wire [  `LROC_CNT_W-1:0] cnt_type;
   wire [  `LROC_CNT_W-1:0] cnt_own;

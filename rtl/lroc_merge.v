@@ -4,22 +4,22 @@
 `include "lroc_defs.vh"
 
 module lroc_merge (
-    input  wire                       clk_per,
-    input  wire                       rst_per,
-    input  wire [  `LROC_PHASE_W-1:0] bx_phase,
-    input  wire [   `LROC_LANE_W-1:0] merge_i,
-    input  wire [`LROC_CHIP_ID_W-1:0] chip_id,
-    input  wire                       forward,
-    input  wire                       cnt_clear,
-    output wire                       locked,
-    output wire                       m_fwd_valid,
-    output wire [  `LROC_FRAME_W-1:0] m_fwd_block,
-    input  wire                       m_fwd_ready,
-    output wire [    `LROC_CNT_W-1:0] cnt_header,
-    output wire [    `LROC_CNT_W-1:0] cnt_type,
-    output wire [    `LROC_CNT_W-1:0] cnt_own,
-    output wire [    `LROC_CNT_W-1:0] cnt_lock,
-    output wire [    `LROC_CNT_W-1:0] cnt_full
+    input  wire                        clk_per,
+    input  wire                        rst_per,
+    input  wire [   `LROC_PHASE_W-1:0] bx_phase,
+    input  wire [    `LROC_LANE_W-1:0] merge_i,
+    input  wire [ `LROC_CHIP_ID_W-1:0] chip_id,
+    input  wire                        forward,
+    input  wire                        cnt_clear,
+    output wire                        locked,
+    output wire                        m_fwd_valid,
+    output wire [`LROC_BLKFRAME_W-1:0] m_fwd_block,
+    input  wire                        m_fwd_ready,
+    output wire [     `LROC_CNT_W-1:0] cnt_header,
+    output wire [     `LROC_CNT_W-1:0] cnt_type,
+    output wire [     `LROC_CNT_W-1:0] cnt_own,
+    output wire [     `LROC_CNT_W-1:0] cnt_lock,
+    output wire [     `LROC_CNT_W-1:0] cnt_full
 );
 
   localparam FRAME_W = `LROC_SYNC_W + `LROC_BLOCK_W;
