@@ -1342,8 +1342,10 @@ service share does not take the slot, ahead of the chip's own data blocks, so fo
 least seven of every eight slots while they wait.
 
 The queue never loses a block while, in every ``N`` consecutive block slots of the merging input, at
-most ``38 + floor(7 N / 8)`` blocks are forwardable (``D - 2 + floor(7 N / 8)`` for a queue of ``D =
-40`` blocks). The neighbor's 64 events in flight at design occupancy with one-crossing windows, sent
+most ``38 + floor((7 N + 2) / 8)`` blocks are forwardable. This is ``D - 2 + 7 N / 8`` for a queue of
+``D = 40`` blocks, rounded as given, and it is exact: a stream with one forwardable block more in
+some ``N`` slots, for example 307 in 307 slots, loses a block when lane 0's service share takes every
+eighth slot at the worst phase between the two streams. The neighbor's 64 events in flight at design occupancy with one-crossing windows, sent
 back to back with its own luminosity readout taking every eighth slot, make a run of about 240 to 260
 blocks, which needs ``D - 2`` of 30 to 33. A forwardable block that finds the queue full is lost,
 counted in ``CNT_MRG_FULL``, and begins a gap.
