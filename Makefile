@@ -39,7 +39,7 @@ include dv/coverage/coverage.mk
 
 export NPROC
 
-.PHONY: ci lint lint-format lint-unit-lumi format elab test model formal tools clean
+.PHONY: ci lint lint-format lint-unit-lumi lint-edges format elab test model formal tools clean
 
 # -----------------------------------------------------------------------------
 # Continuous integration
@@ -69,7 +69,8 @@ ci:
 # -----------------------------------------------------------------------------
 # Lint
 # -----------------------------------------------------------------------------
-lint: lint-format $(BUILDS:%=lint-verilator-%) $(BUILDS:%=lint-slang-%) lint-unit-lumi
+lint: lint-format $(BUILDS:%=lint-verilator-%) $(BUILDS:%=lint-slang-%) lint-unit-lumi \
+      lint-edges
 
 # The shared header is left out because the formatter would undo the column
 # alignment of its define values. The formatter passes a file that it cannot
@@ -115,6 +116,45 @@ lint-unit-lumi:
 	  $(SLANG_LINT) -Irtl --top lroc_lumi $${params:+-G $$params} $(LUMI_FILES) 2>&1 | \
 	    tee $(BUILD)/lint/slang_lumi_$$size.log || exit 1; \
 	done; echo "lint-unit-lumi: clean at $(LUMI_SIZES)"
+
+# The full-matrix model evaluates the core column between clock edges only when
+# an input of EDGES_FILE changes (dv/run_tests.sh). Those inputs must be exactly
+# the ones with a path to an output through no flop. Yosys reads the column
+# flat, regions included, and deletes its flops and memory writes, so the clean
+# pass keeps only the outputs' combinational cones, and the inputs still read
+# are the set. A latch or an unclocked memory write port would hide a path and
+# a clocked read port would add one, so any of them fails the check.
+EDGES_BLOCK    := lroc_ccol
+EDGES_FILE     := dv/tb/tb_chip.$(EDGES_BLOCK).edges
+EDGES_SCRIPT    = read_slang --no-synthesis-define --top $(EDGES_BLOCK) -f $(LIST_chip); \
+                  hierarchy -top $(EDGES_BLOCK); proc -noopt; \
+                  select -assert-min 1 t:$$*ff*; select -assert-none t:$$*latch* t:$$sr; \
+                  select -assert-none t:$$mem t:$$mem_v2 t:$$memrd t:$$memwr; \
+                  select -assert-none t:$$memwr_v2 r:CLK_ENABLE=0 %i; \
+                  select -assert-none t:$$memrd_v2 r:CLK_ENABLE=1 %i; \
+                  delete t:$$*ff* t:$$memwr_v2; opt_clean; \
+                  select -write $(BUILD)/lint/edges.txt \
+                    $(EDGES_BLOCK)/o:* $(EDGES_BLOCK)/c:* %u %ci1 $(EDGES_BLOCK)/i:* %i
+
+lint-edges:
+	@command -v yosys > /dev/null || { echo "lint-edges: yosys is not on PATH"; exit 1; }
+	@test -s $(EDGES_FILE) || { echo "lint-edges: $(EDGES_FILE) is missing or empty"; exit 1; }
+	@mkdir -p $(BUILD)/lint && rm -f $(BUILD)/lint/edges.txt
+	@yosys -q -l $(BUILD)/lint/edges.log -p '$(EDGES_SCRIPT)' > /dev/null 2>&1 || \
+	  { echo "lint-edges: yosys failed, see $(BUILD)/lint/edges.log"; \
+	    grep -m 3 -i error $(BUILD)/lint/edges.log; exit 1; }
+	@test -s $(BUILD)/lint/edges.txt || { echo "lint-edges: yosys listed no input"; exit 1; }
+	@if grep -qv '^$(EDGES_BLOCK)/[A-Za-z_][A-Za-z0-9_]*$$' $(BUILD)/lint/edges.txt; then \
+	  echo "lint-edges: unexpected line in $(BUILD)/lint/edges.txt"; exit 1; fi
+	@derived=$$(sed 's,^.*/,,' $(BUILD)/lint/edges.txt | sort -u | xargs); \
+	listed=$$(sed 's,//.*,,' $(EDGES_FILE) | xargs -n 1 | sort -u | xargs); \
+	if [[ $$derived == "$$listed" ]]; then \
+	  echo "lint-edges: $(EDGES_BLOCK) inputs with a path to an output through no flop:" \
+	    "$$derived, as listed in $(EDGES_FILE)"; \
+	else \
+	  echo "lint-edges: $(EDGES_BLOCK) inputs with a path to an output through no flop:" \
+	    "$$derived, but $(EDGES_FILE) lists $${listed:-none}"; exit 1; \
+	fi
 
 format:
 	@for file in $(FORMAT_FILES); do \

@@ -1532,10 +1532,19 @@ which reaches ``inj_o``, and ``m_hit_ready``, which reaches the hit and marker o
 drain's grant. The hand-over also lowers the block's clock, so the falling edge needs no evaluation
 of its own. Every other input reaches only ``clk_bx`` flops, so the block samples the same values at
 every edge. The rewrite fails the build if the block has any trigger other than the rising
-``clk_bx`` edge. The paths were listed with Yosys on the flattened column with its flops removed.
-``m_hit_ready`` was missing from the list at first, and a miter of two columns with the ready at 0
-and 1 proved that the valid outputs and the hit data never differ but did not close on the marker
-data within 22 minutes, so the ready is listed. It changes about once per block in a run.
+``clk_bx`` edge.
+
+``make lint`` derives the set of inputs from the RTL and fails when it differs from the file in
+either direction (``lint-edges``). Yosys reads the column of ``rtl/lroc_chip.f`` flat, regions
+included, and deletes its flops and memory write ports. The clean pass then removes every cell
+outside the outputs' combinational cones, and the inputs still read by a cell or joined to an
+output form the set. The paths are structural, so a path that the logic always blocks still counts,
+which costs only evaluations. A latch or an unclocked memory write port would hide a path and a
+clocked read port would add one, so any of them fails the check, as do a Yosys error and an empty
+or unreadable result. The check takes about 20 s of CPU time. ``m_hit_ready`` was missing from the
+hand-made list at first, and a miter of two columns with the ready at 0 and 1 proved that the valid
+outputs and the hit data never differ but did not close on the marker data within 22 minutes, so
+the ready is listed. It changes about once per block in a run.
 
 Counted with uprobes on the wrapper's functions, and on ``top_smoke`` also with debugger breakpoint
 counts, each block was evaluated 2.006 times per crossing over the 470 crossings of ``top_smoke``

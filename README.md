@@ -59,7 +59,7 @@ formal, test, coverage and mutants, ending with the test summary). The make targ
 
 | Target | What it runs |
 |---|---|
-| `make lint` | Verible format check, Verilator `-Wall` and slang on the 32-column and 2-column builds |
+| `make lint` | Verible format check, Verilator `-Wall` and slang on the 32-column and 2-column builds, and the core column inputs that the full-matrix model evaluates between clock edges, derived with Yosys and compared with `dv/tb/tb_chip.lroc_ccol.edges` |
 | `make elab` | the synthesis tool's check for latches, loops and undriven or multiply driven nets |
 | `make test` | every test of `dv/tests.list`, ending with `N passed, N failed` (`TEST_FILTER` selects by name) |
 | `make formal` | the SymbiYosys proofs, one line per property |
