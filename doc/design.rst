@@ -1612,15 +1612,18 @@ starts a job only while its peak and those of the running jobs fit in nine tenth
 
 The whole ``bash .ci/run`` must fit 10,800 s of CPU time on the slowest machine of this kind, which is
 90 minutes on two cores. Its CPU time is the user and system time of all its processes, measured on
-the machine at hand. It is scaled to the slow machine by the ``bash .ci/run`` of release 1.2, which
-took 12,752 s there and is run again on the machine at hand from a clean clone of its commit, side
-by side with the run to be scaled and each held to four cores. The machine's speed changed by over a
-tenth between runs within one session (the same commit took 5,158 s alone on eight cores and 4,660 s
-in such a pair 17 minutes later), so only runs made side by side compare. The ratio of the two whole
-runs is used, because the ratios of single runs differ widely between the
+the machine at hand. It is scaled to the slow machine by the ``bash .ci/run`` of release 1.2 (commit
+``68e81ba``), which took 12,752 s there and is run again on the machine at hand from a clean clone of
+its commit, side by side with the run to be scaled and each held to four cores with ``taskset``.
+
+The machine's speed changed by over a tenth between runs within one session, so only runs made side
+by side compare. The commit of the README's figures took 5,158 s alone on eight cores and 4,660 s in
+such a pair 17 minutes later, and release 1.2's run took 5,719 s in that pair and 5,012 s in an
+earlier session. The machine's speed alone therefore moves a run's CPU time by about a tenth. The
+ratio of the two whole runs is used, because the ratios of single runs differ widely between the
 machines: ``target_trailer`` of release 1.2 took 843 s on the slow machine and 294 s to 411 s on the
 8-core machine of the README's figures, and ``ccol_random_1`` 192 s and 43 s. The README gives both
-figures.
+figures of the pair and the scaled CPU time.
 
 9.5 Target runs
 ---------------

@@ -217,8 +217,8 @@ below.
 
 ### Continuous integration
 
-The figures below come from one `bash .ci/run` from a clean clone with an empty HOME, on the 8-core
-machine, on commit `5c9eb1c`, whose RTL and tests are those of this README's commit.
+The stage times below come from one `bash .ci/run` from a clean clone with an empty HOME, on the
+8-core machine, on commit `5c9eb1c`, whose RTL and tests are those of this README's commit.
 
 | Stage | Wall time | Target |
 |---|---|---|
@@ -230,11 +230,10 @@ machine, on commit `5c9eb1c`, whose RTL and tests are those of this README's com
 | Planted faults, 69 rows | 125 s | `make mutants` |
 | Whole run | 899 s (15.0 minutes), 5,158 s of CPU time | `bash .ci/run` |
 
-The CPU budget is checked against the `bash .ci/run` of release 1.2 (commit `68e81ba`), which took
-12,752 s of CPU time on the slow machine of this kind (design document, section 9.4). Both runs were
-made again here from clean clones, side by side, each held to four cores with `taskset`, because the
-machine's own speed changed by over a tenth between runs of one session. The CPU time of that run of
-this commit is listed below by group.
+The CPU time is measured in a run of that commit made side by side with a run of release 1.2 (commit
+`68e81ba`), both from clean clones and held to four cores each, and is scaled by the ratio of
+release 1.2's CPU time on the slow machine to its CPU time in the pair (design document, section
+9.4). The CPU time of this commit's run in the pair is listed below by group.
 
 | Group | Runs | CPU time (s) |
 |---|---|---|
@@ -248,12 +247,15 @@ this commit is listed below by group.
 | Lint, elaboration check, proofs, coverage, planted faults and the runner | | 778 |
 | Whole `bash .ci/run`, user and system time of all its processes | | 4,660 |
 
-Release 1.2's run took 5,719 s of CPU time beside it, so the slow machine is 2.23 times as slow as
-the machine in that pair, and this commit's run scales to about 10,390 s of CPU time there, against
-the budget of 10,800 s. With both cores busy throughout, that is about 87 minutes on two cores of the
-slow machine. The run of the table above, alone on eight cores 17 minutes earlier, took 5,158 s, and
-release 1.2's run took 5,012 s in an earlier session, so the machine's speed alone moves a run's CPU
-time by about a tenth.
+The scaling to the slow machine is given below.
+
+| Quantity | Figure |
+|---|---|
+| Release 1.2's run in the pair | 5,719 s of CPU time |
+| Release 1.2's run on the slow machine | 12,752 s of CPU time |
+| Slow machine against the machine of the pair | 2.23 times as slow |
+| This commit's run, scaled to the slow machine | about 10,390 s of CPU time, against the budget of 10,800 s |
+| The same, with both cores of the slow machine busy throughout | about 87 minutes |
 
 ## Releases
 
