@@ -19,17 +19,17 @@ class lroc_two_config extends lroc_two_test;
 
   // Events with hits of both chips in every crossing of a four-crossing
   // window, requested from the chip in request mode in a shuffled order.
-  // Addressed writes go out at the middle event. Returns the last trigger.
-  //
-  // A column masked by one of the writes drops the entries of events already
-  // tagged, which the model does not follow, so events triggered up to the
-  // mask write take no hits in a newly masked column.
+  // Addressed writes go out at the middle event. Column masks go out once the
+  // windows of the two middle events are complete and the drains before them
+  // have ended, and those events are requested after the masks, so the chip
+  // frees their hits in a newly masked column. Returns the last trigger.
   function int traffic(int from, int request_chip, int writes[$], int targets[$]);
     int t;
     int times[$];
     int tags[$];
-    int mask_at[2];
-    int masked[2];
+    int middle;
+    int mask_from;
+    int mask_done;
     t = frame_start(from + latency);
     for (int k = 0; k < events_per_stage; k++) begin
       times.push_back(t);
@@ -37,47 +37,47 @@ class lroc_two_config extends lroc_two_test;
       t += rng.range(14, 30);
     end
 
-    mask_at = '{-1000000, -1000000};
-    masked  = '{0, 0};
+    middle    = events_per_stage / 2;
+    mask_from = times[middle+1] + 10;
+    if (mask_from < times[middle-1] + 60) mask_from = times[middle-1] + 60;
+    mask_done = -1000000;
     for (int k = 0; k + 1 < writes.size(); k += 2) begin
       int chip;
       int d;
       chip = targets[k/2];
-      d    = write(writes[k], writes[k+1], times[events_per_stage/2], id_of(chip));
+      if (writes[k] == `LROC_REG_COLMASK_LO) begin
+        int masked;
+        masked = writes[k+1] & ~env_of(chip).model.regs[`LROC_REG_COLMASK_LO];
+        d      = write(writes[k], writes[k+1], mask_from, id_of(chip));
+        if (d > mask_done) mask_done = d;
+
+        // a hit in each newly masked column for both middle events
+        for (int c = 0; c < n_col(); c++)
+          if (masked[c])
+            for (int e = middle; e <= middle + 1; e++)
+              hit(chip, 8 * c + rng.below(8), rng.below(192), times[e] - latency, 1 + rng.below(8));
+      end else begin
+        d = write(writes[k], writes[k+1], times[middle], id_of(chip));
+      end
       lroc_report::info($sformatf("write of %h to chip %s takes effect in %0d", writes[k],
                                   chip_name(chip), d));
-      if (writes[k] == `LROC_REG_COLMASK_LO) begin
-        mask_at[chip] = d;
-        masked[chip]  = writes[k+1] & ~env_of(chip).model.regs[`LROC_REG_COLMASK_LO];
-      end
     end
 
     foreach (times[k])
-      for (int chip = 0; chip < 2; chip++) begin
-        int avoid;
-        avoid = (times[k] <= mask_at[chip] + 2) ? masked[chip] : 0;
+      for (int chip = 0; chip < 2; chip++)
         for (int j = 0; j < 4; j++)
-          if (rng.chance(2, 3)) hits_outside(chip, times[k] - latency + j, 1 + rng.below(3), avoid);
-      end
+          if (rng.chance(2, 3)) random_hits(chip, times[k] - latency + j, 1 + rng.below(3));
 
     for (int k = 0; k < events_per_stage; k += 2) begin
       int first;
       int from_request;
       first        = rng.below(2);
       from_request = times[k+1] + 8;
+      if (k >= middle && from_request < mask_done) from_request = mask_done;
       from_request = request(tags[k+first], from_request, id_of(request_chip)) - 4;
       void'(request(tags[k+1-first], from_request, id_of(request_chip)));
     end
     return times[events_per_stage-1];
-  endfunction
-
-  // random hits in the core columns outside a mask
-  function void hits_outside(int chip, int h, int count, int mask);
-    for (int k = 0; k < count; k++) begin
-      int col;
-      do col = rng.below(8 * n_col()); while (mask[col/8]);
-      hit(chip, col, rng.below(192), h, 1 + rng.below(8));
-    end
   endfunction
 
   virtual function void run_stage(int index, int from);
@@ -131,6 +131,13 @@ class lroc_two_config extends lroc_two_test;
       expect_true(e.sb.tree_events > 0 && e.sb.tree_events < e.sb.events_checked,
                   $sformatf("chip %s sent %0d of its %0d events in tree format", chip_name(chip),
                             e.sb.tree_events, e.sb.events_checked));
+    end
+    for (int chip = 0; chip < 2; chip++) begin
+      lroc_report::info($sformatf("chip %s freed %0d hits of complete windows by a column mask",
+                                  chip_name(chip), env_of(chip).model.hits_freed_by_mask));
+      expect_true(env_of(chip).model.hits_freed_by_mask > 0,
+                  $sformatf("chip %s freed no hit of a complete window by a column mask",
+                            chip_name(chip)));
     end
     expect_true(value_read(CHIP_A, `LROC_REG_WINDOW) == 3 &&
                 value_read(CHIP_B, `LROC_REG_WINDOW) == 1, "WINDOW read back");

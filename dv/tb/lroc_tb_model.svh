@@ -353,6 +353,7 @@ class lroc_model;
   int                hits_seen       = 0;
   int                hits_lost       = 0;
   int                hits_masked     = 0;
+  int                hits_freed_by_mask = 0;
   int                region_losses[int];
 
   // desync (section 8.3): regions upset by the testbench, and the
@@ -807,6 +808,7 @@ class lroc_model;
       `LROC_REG_LUMI_CTRL: lumi.ctrl_write(n, data);
       `LROC_REG_LANES:   lanes_changed = n;
       `LROC_REG_PIX_CMD: pixel_access(n);
+      `LROC_REG_COLMASK_LO, `LROC_REG_COLMASK_HI: columns_masked(n, colmask_prev);
       default: ;
     endcase
   endfunction
@@ -1243,6 +1245,72 @@ class lroc_model;
         if (!emit_queue[k].dropped && emit_queue[k].drain_end > last_marker)
           last_marker = emit_queue[k].drain_end;
     end
+  endfunction
+
+  // A column masked by a write taking effect in n frees its entries in n + 1
+  // and grants no hit from then on (section 8.4), so hits of complete windows
+  // leave their events unless they were granted by n.
+  function void columns_masked(int n, int previous);
+    int          now;
+    int          newly;
+    lroc_trigger shortened[$];
+    now   = {regs[`LROC_REG_COLMASK_HI][15:0], regs[`LROC_REG_COLMASK_LO][15:0]};
+    newly = now & ~previous;
+    if (newly == 0) return;
+    foreach (regions[region]) begin
+      for (int e = 0; e < `LROC_ENTRIES; e++) begin
+        lroc_rhit    rh;
+        lroc_trigger owner;
+        rh = regions[region].entry[e];
+        if (rh == null || rh.dropped || !newly[rh.ccol]) continue;
+        owner = rh.owner;
+        if (owner != null && owner.drain_start >= 0) begin
+          if (rh.free_hi < n) continue;
+          if (rh.free_lo < n) begin
+            lroc_report::model_undecided($sformatf(
+                "column %0d masked in %0d while the hit of %0d in region %0d may be granted",
+                rh.ccol, n, rh.h, rh.region));
+            continue;
+          end
+        end
+        if (owner != null) begin
+          foreach (owner.hits[k]) if (owner.hits[k] == rh) begin
+            owner.hits.delete(k);
+            break;
+          end
+          if (owner.drain_start >= 0) shortened.push_back(owner);
+          hits_freed_by_mask++;
+        end
+        rh.dropped = 1'b1;
+        rh.free_lo = n;
+        rh.free_hi = n;
+        regions[region].entry[e] = null;
+      end
+    end
+    foreach (shortened[k]) drain_shortened(shortened[k]);
+  endfunction
+
+  // The marker of a drain that lost hits follows its longest column again.
+  // A later drain already placed behind the old marker cannot be moved.
+  function void drain_shortened(lroc_trigger trig);
+    int per_col[int];
+    int longest;
+    longest = 0;
+    foreach (trig.hits[k]) begin
+      int c;
+      c = trig.hits[k].ccol;
+      per_col[c] = per_col.exists(c) ? per_col[c] + 1 : 1;
+      if (per_col[c] > longest) longest = per_col[c];
+    end
+    if (trig.drain_start + longest == trig.drain_end) return;
+    if (last_marker != trig.drain_end) begin
+      lroc_report::model_undecided($sformatf(
+          "the drain of trigger %0d ends early under a later drain", trig.t));
+      return;
+    end
+    trig.marker_at = trig.drain_start + longest;
+    trig.drain_end = trig.marker_at;
+    last_marker    = trig.marker_at;
   endfunction
 
   // Slot states that a clear meets, for the tests' coverage

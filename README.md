@@ -302,5 +302,5 @@ Every feature not yet complete, test not yet passing and check not yet met is li
 - A register read takes effect only in every fourth crossing, in step with the frames, so no test reads the luminosity registers exactly at the sweep bit's clear after an enable, a disable, the readout bit's clear, a first extension or crossing `E + 205`.
 - The service order among register, monitoring and luminosity blocks is checked at the top level only through the one-in-eight share, the register-read latency and the service block eight blocks before each readout's last block.
 - The luminosity unit's bench changes `k` or disables counting only away from orbit starts and compares `status` and `nibble` within two crossings.
-- The top-level model keeps the stored hits of a core column that is masked after their window has completed, where the chip frees them as interface section 8.4 states, so `two_config` gives the events triggered before a column's mask write no hits in that column.
+- The top-level model cannot decide the hits of a core column that is masked while it may be draining them, and fails such a run as undecided.
 - No frame sequence can lose lock inside a register access, because the first bad data frame aborts it, so the rows of interface section 11 on lock loss inside an access are covered by an abort followed by a loss of lock.
