@@ -127,14 +127,14 @@ one per frame slot. Each state accepts only the data frame with its index. Any o
 access and is counted as an abort, whatever chip the access addresses, and a register write or read
 in that slot starts a new access.
 
-============== ===================== ==================================================
-State          Expected data index   On the expected data frame
-============== ===================== ==================================================
-``WR_ADDR``    2                     Address stored, go to ``WR_DATA_HI``
-``WR_DATA_HI`` 0                     High byte stored, go to ``WR_DATA_LO``
-``WR_DATA_LO`` 1                     Write executed if addressed, back to ``WR_IDLE``
-``RD_ADDR``    2                     Read executed if addressed, back to ``WR_IDLE``
-============== ===================== ==================================================
+================== ===================== ==================================================
+State              Expected data index   On the expected data frame
+================== ===================== ==================================================
+``ACC_WR_ADDR``    2                     Address stored, go to ``ACC_WR_DATA_HI``
+``ACC_WR_DATA_HI`` 0                     High byte stored, go to ``ACC_WR_DATA_LO``
+``ACC_WR_DATA_LO`` 1                     Write executed if addressed, back to ``ACC_IDLE``
+``ACC_RD_ADDR``    2                     Read executed if addressed, back to ``ACC_IDLE``
+================== ===================== ==================================================
 
 A completed write to ``LATENCY``, ``INJ_CTRL``, ``INJ_DELAY`` or ``INJ_WIDTH`` is executed only with
 the flag of ID 15. The address compare for these line registers reads the stored address, which has

@@ -52,11 +52,11 @@ module lroc_cmd (
 
   // register access states, named after the data frame expected next
   localparam ACC_W = 3;
-  localparam [ACC_W-1:0] WR_IDLE = 3'd0;
-  localparam [ACC_W-1:0] WR_ADDR = 3'd1;
-  localparam [ACC_W-1:0] WR_DATA_HI = 3'd2;
-  localparam [ACC_W-1:0] WR_DATA_LO = 3'd3;
-  localparam [ACC_W-1:0] RD_ADDR = 3'd4;
+  localparam [ACC_W-1:0] ACC_IDLE = 3'd0;
+  localparam [ACC_W-1:0] ACC_WR_ADDR = 3'd1;
+  localparam [ACC_W-1:0] ACC_WR_DATA_HI = 3'd2;
+  localparam [ACC_W-1:0] ACC_WR_DATA_LO = 3'd3;
+  localparam [ACC_W-1:0] ACC_RD_ADDR = 3'd4;
 
   localparam integer LOCK_SYNCS = `LROC_LOCK_SYNCS;
   localparam integer UNLOCK_BAD = `LROC_UNLOCK_BAD;
@@ -158,7 +158,7 @@ module lroc_cmd (
   // Frame classification
   // ---------------------------------------------------------------------------
   reg  [SLOT_W-1:0] slot_reg;
-  reg  [ ACC_W-1:0] wr_state_reg;
+  reg  [ ACC_W-1:0] acc_state_reg;
   wire              frame_due;
   wire [       3:0] code;
   wire [       1:0] index;
@@ -173,12 +173,12 @@ module lroc_cmd (
   assign index = frame_reg[`LROC_FR_INDEX];
 
   always @* begin
-    case (wr_state_reg)
-      WR_ADDR:    data_expected = (index == `LROC_INDEX_ADDR);
-      WR_DATA_HI: data_expected = (index == `LROC_INDEX_HIGH);
-      WR_DATA_LO: data_expected = (index == `LROC_INDEX_LOW);
-      RD_ADDR:    data_expected = (index == `LROC_INDEX_ADDR);
-      default:    data_expected = 1'b0;
+    case (acc_state_reg)
+      ACC_WR_ADDR:    data_expected = (index == `LROC_INDEX_ADDR);
+      ACC_WR_DATA_HI: data_expected = (index == `LROC_INDEX_HIGH);
+      ACC_WR_DATA_LO: data_expected = (index == `LROC_INDEX_LOW);
+      ACC_RD_ADDR:    data_expected = (index == `LROC_INDEX_ADDR);
+      default:        data_expected = 1'b0;
     endcase
   end
 
@@ -207,7 +207,7 @@ module lroc_cmd (
   assign data_ok   = frame_due & parity_ok & (code == `LROC_CODE_DATA) & data_expected;
   assign execute   = frame_due & parity_ok & command_ok;
   assign frame_bad = frame_due & ~data_ok & ~execute;
-  assign in_access = (wr_state_reg != WR_IDLE);
+  assign in_access = (acc_state_reg != ACC_IDLE);
   assign abort     = frame_due & in_access & ~data_ok;
 
   // ---------------------------------------------------------------------------
@@ -218,7 +218,7 @@ module lroc_cmd (
   reg  [SLOT_W-1:0] slot_next;
   reg  [ BAD_W-1:0] bad_run_reg;
   reg  [ BAD_W-1:0] bad_run_next;
-  reg  [ ACC_W-1:0] wr_state_next;
+  reg  [ ACC_W-1:0] acc_state_next;
   reg  [BYTE_W-1:0] wr_addr_reg;
   reg  [BYTE_W-1:0] wr_addr_next;
   reg  [BYTE_W-1:0] wr_high_reg;
@@ -233,51 +233,51 @@ module lroc_cmd (
   wire              rd_done;
 
   assign access_start = execute & ((code == `LROC_CODE_REG_WRITE) | (code == `LROC_CODE_REG_READ));
-  assign wr_done      = data_ok & (wr_state_reg == WR_DATA_LO);
-  assign rd_done      = data_ok & (wr_state_reg == RD_ADDR);
+  assign wr_done      = data_ok & (acc_state_reg == ACC_WR_DATA_LO);
+  assign rd_done      = data_ok & (acc_state_reg == ACC_RD_ADDR);
 
   always @* begin
-    locked_next   = locked_reg;
-    lock_sel_next = lock_sel_reg;
-    slot_next     = slot_reg + {{(SLOT_W - 1) {1'b0}}, 1'b1};
-    bad_run_next  = bad_run_reg;
-    wr_state_next = wr_state_reg;
-    wr_addr_next  = wr_addr_reg;
-    wr_high_next  = wr_high_reg;
-    acc_hit_next  = acc_hit_reg;
-    acc_all_next  = acc_all_reg;
-    unlock        = 1'b0;
+    locked_next    = locked_reg;
+    lock_sel_next  = lock_sel_reg;
+    slot_next      = slot_reg + {{(SLOT_W - 1) {1'b0}}, 1'b1};
+    bad_run_next   = bad_run_reg;
+    acc_state_next = acc_state_reg;
+    wr_addr_next   = wr_addr_reg;
+    wr_high_next   = wr_high_reg;
+    acc_hit_next   = acc_hit_reg;
+    acc_all_next   = acc_all_reg;
+    unlock         = 1'b0;
 
     // lock on the fourth sync at one offset
     if (!locked_reg && lock_found) begin
-      locked_next   = 1'b1;
-      lock_sel_next = lock_found_sel;
-      slot_next     = {{(SLOT_W - 1) {1'b0}}, 1'b1};
-      bad_run_next  = {BAD_W{1'b0}};
-      wr_state_next = WR_IDLE;
+      locked_next    = 1'b1;
+      lock_sel_next  = lock_found_sel;
+      slot_next      = {{(SLOT_W - 1) {1'b0}}, 1'b1};
+      bad_run_next   = {BAD_W{1'b0}};
+      acc_state_next = ACC_IDLE;
     end
 
     // register access slots, parsed alike whatever chip the access addresses
     if (frame_due) begin
       if (data_ok) begin
-        case (wr_state_reg)
-          WR_ADDR: begin
-            wr_addr_next  = frame_reg[`LROC_FR_DATA];
-            wr_state_next = WR_DATA_HI;
+        case (acc_state_reg)
+          ACC_WR_ADDR: begin
+            wr_addr_next   = frame_reg[`LROC_FR_DATA];
+            acc_state_next = ACC_WR_DATA_HI;
           end
-          WR_DATA_HI: begin
-            wr_high_next  = frame_reg[`LROC_FR_DATA];
-            wr_state_next = WR_DATA_LO;
+          ACC_WR_DATA_HI: begin
+            wr_high_next   = frame_reg[`LROC_FR_DATA];
+            acc_state_next = ACC_WR_DATA_LO;
           end
-          default: wr_state_next = WR_IDLE;
+          default: acc_state_next = ACC_IDLE;
         endcase
       end else begin
-        wr_state_next = WR_IDLE;
+        acc_state_next = ACC_IDLE;
       end
       if (access_start) begin
-        wr_state_next = (code == `LROC_CODE_REG_WRITE) ? WR_ADDR : RD_ADDR;
-        acc_hit_next  = id_hit_reg;
-        acc_all_next  = id_all_reg;
+        acc_state_next = (code == `LROC_CODE_REG_WRITE) ? ACC_WR_ADDR : ACC_RD_ADDR;
+        acc_hit_next   = id_hit_reg;
+        acc_all_next   = id_all_reg;
       end
     end
 
@@ -285,10 +285,10 @@ module lroc_cmd (
     if (frame_due) begin
       if (frame_bad) begin
         if (bad_run_reg == BAD_LAST) begin
-          unlock        = 1'b1;
-          locked_next   = 1'b0;
-          bad_run_next  = {BAD_W{1'b0}};
-          wr_state_next = WR_IDLE;
+          unlock         = 1'b1;
+          locked_next    = 1'b0;
+          bad_run_next   = {BAD_W{1'b0}};
+          acc_state_next = ACC_IDLE;
         end else begin
           bad_run_next = bad_run_reg + {{(BAD_W - 1) {1'b0}}, 1'b1};
         end
@@ -300,27 +300,27 @@ module lroc_cmd (
 
   always @(posedge clk_per) begin
     if (rst_per) begin
-      ring_reg     <= {RING_W{1'b0}};
-      locked_reg   <= 1'b0;
-      lock_sel_reg <= {SEL_W{1'b0}};
-      slot_reg     <= {SLOT_W{1'b0}};
-      bad_run_reg  <= {BAD_W{1'b0}};
-      wr_state_reg <= WR_IDLE;
-      wr_addr_reg  <= {BYTE_W{1'b0}};
-      wr_high_reg  <= {BYTE_W{1'b0}};
-      acc_hit_reg  <= 1'b0;
-      acc_all_reg  <= 1'b0;
+      ring_reg      <= {RING_W{1'b0}};
+      locked_reg    <= 1'b0;
+      lock_sel_reg  <= {SEL_W{1'b0}};
+      slot_reg      <= {SLOT_W{1'b0}};
+      bad_run_reg   <= {BAD_W{1'b0}};
+      acc_state_reg <= ACC_IDLE;
+      wr_addr_reg   <= {BYTE_W{1'b0}};
+      wr_high_reg   <= {BYTE_W{1'b0}};
+      acc_hit_reg   <= 1'b0;
+      acc_all_reg   <= 1'b0;
     end else if (bx_phase == PHASE_DECODE) begin
-      ring_reg     <= ring_next;
-      locked_reg   <= locked_next;
-      lock_sel_reg <= lock_sel_next;
-      slot_reg     <= slot_next;
-      bad_run_reg  <= bad_run_next;
-      wr_state_reg <= wr_state_next;
-      wr_addr_reg  <= wr_addr_next;
-      wr_high_reg  <= wr_high_next;
-      acc_hit_reg  <= acc_hit_next;
-      acc_all_reg  <= acc_all_next;
+      ring_reg      <= ring_next;
+      locked_reg    <= locked_next;
+      lock_sel_reg  <= lock_sel_next;
+      slot_reg      <= slot_next;
+      bad_run_reg   <= bad_run_next;
+      acc_state_reg <= acc_state_next;
+      wr_addr_reg   <= wr_addr_next;
+      wr_high_reg   <= wr_high_next;
+      acc_hit_reg   <= acc_hit_next;
+      acc_all_reg   <= acc_all_next;
     end
   end
 

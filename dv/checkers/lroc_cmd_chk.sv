@@ -20,7 +20,7 @@ module lroc_cmd_chk (
     input wire                     m_reg_wr_valid,
     input wire                     m_reg_rd_valid,
     input wire [`LROC_RADDR_W-1:0] m_reg_addr,
-    input wire [              2:0] wr_state,
+    input wire [              2:0] acc_state,
     input wire [             31:0] ring,
     input wire                     lock_found,
     input wire [              1:0] lock_found_sel,
@@ -41,7 +41,7 @@ module lroc_cmd_chk (
   localparam [`LROC_PHASE_W-1:0] PHASE_BAD_2 = `LROC_PHASE_CMD + 4'd2;
   localparam [`LROC_PHASE_W-1:0] PHASE_BAD_3 = `LROC_PHASE_CMD + 4'd4;
   localparam [`LROC_PHASE_W-1:0] PHASE_DECODE = `LROC_PHASE_CMD - 4'd1;
-  localparam [2:0] RD_ADDR = 3'd4;
+  localparam [2:0] ACC_RD_ADDR = 3'd4;
 
   wire [7:0] pulses;
   wire       any_pulse;
@@ -148,7 +148,7 @@ module lroc_cmd_chk (
               (bx_phase == PHASE_BAD_3));
       assert (!(bad_frame && bad_reg));
       assert (!bad_frame || (bx_phase == `LROC_PHASE_CMD) || bad_2_reg);
-      assert (wr_state <= RD_ADDR);
+      assert (acc_state <= ACC_RD_ADDR);
       assert (!m_trig_first || m_trig_valid);
       assert (!(m_trig_first && first_seen_reg));
       assert (!tags_checked_reg || tags_checked);
@@ -195,8 +195,8 @@ module lroc_cmd_chk (
       bad_frame && (bx_phase != `LROC_PHASE_CMD) |-> bad_2_reg)
   else $error("later dropped-frame pulse without the earlier one");
 
-  a_wr_state :
-  assert property (@(posedge clk_per) disable iff (check_off) wr_state <= RD_ADDR)
+  a_acc_state :
+  assert property (@(posedge clk_per) disable iff (check_off) acc_state <= ACC_RD_ADDR)
   else $error("register access state out of range");
 
   a_first_valid :
@@ -370,7 +370,7 @@ bind lroc_cmd lroc_cmd_chk u_cmd_chk (
     .m_reg_wr_valid(m_reg_wr_valid),
     .m_reg_rd_valid(m_reg_rd_valid),
     .m_reg_addr    (m_reg_addr),
-    .wr_state      (wr_state_reg),
+    .acc_state     (acc_state_reg),
     .ring          (ring_reg),
     .lock_found    (lock_found),
     .lock_found_sel(lock_found_sel),
