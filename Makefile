@@ -122,13 +122,15 @@ lint-unit-lumi:
 # the ones with a path to an output through no flop. Yosys reads the column
 # flat, regions included, and deletes its flops and memory writes, so the clean
 # pass keeps only the outputs' combinational cones, and the inputs still read
-# are the set. A latch or an unclocked memory write port would hide a path and
-# a clocked read port would add one, so any of them fails the check.
+# are the set. A latch, an asynchronous set or reset, or an unclocked memory
+# write port would hide a path and a clocked read port would add one, so any of
+# them fails the check.
 EDGES_BLOCK    := lroc_ccol
 EDGES_FILE     := dv/tb/tb_chip.$(EDGES_BLOCK).edges
 EDGES_SCRIPT    = read_slang --no-synthesis-define --top $(EDGES_BLOCK) -f $(LIST_chip); \
                   hierarchy -top $(EDGES_BLOCK); proc -noopt; \
                   select -assert-min 1 t:$$*ff*; select -assert-none t:$$*latch* t:$$sr; \
+                  select -assert-none t:$$adff* t:$$aldff* t:$$dffsr*; \
                   select -assert-none t:$$mem t:$$mem_v2 t:$$memrd t:$$memwr; \
                   select -assert-none t:$$memwr_v2 r:CLK_ENABLE=0 %i; \
                   select -assert-none t:$$memrd_v2 r:CLK_ENABLE=1 %i; \

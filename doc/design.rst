@@ -1539,9 +1539,9 @@ either direction (``lint-edges``). Yosys reads the column of ``rtl/lroc_chip.f``
 included, and deletes its flops and memory write ports. The clean pass then removes every cell
 outside the outputs' combinational cones, and the inputs still read by a cell or joined to an
 output form the set. The paths are structural, so a path that the logic always blocks still counts,
-which costs only evaluations. A latch or an unclocked memory write port would hide a path and a
-clocked read port would add one, so any of them fails the check, as do a Yosys error and an empty
-or unreadable result. The check takes about 20 s of CPU time. ``m_hit_ready`` was missing from the
+which costs only evaluations. A latch, an asynchronous set or reset, or an unclocked memory write
+port would hide a path and a clocked read port would add one, so any of them fails the check, as do
+a Yosys error and an empty or unreadable result. The check takes about 20 s of CPU time. ``m_hit_ready`` was missing from the
 hand-made list at first, and a miter of two columns with the ready at 0 and 1 proved that the valid
 outputs and the hit data never differ but did not close on the marker data within 22 minutes, so
 the ready is listed. It changes about once per block in a run.
