@@ -127,14 +127,14 @@ one per frame slot. Each state accepts only the data frame with its index. Any o
 access and is counted as an abort, whatever chip the access addresses, and a register write or read
 in that slot starts a new access.
 
-============== ===================== ==================================================
-State          Expected data index   On the expected data frame
-============== ===================== ==================================================
-``WR_ADDR``    2                     Address stored, go to ``WR_DATA_HI``
-``WR_DATA_HI`` 0                     High byte stored, go to ``WR_DATA_LO``
-``WR_DATA_LO`` 1                     Write executed if addressed, back to ``WR_IDLE``
-``RD_ADDR``    2                     Read executed if addressed, back to ``WR_IDLE``
-============== ===================== ==================================================
+================== ===================== ==================================================
+State              Expected data index   On the expected data frame
+================== ===================== ==================================================
+``ACC_WR_ADDR``    2                     Address stored, go to ``ACC_WR_DATA_HI``
+``ACC_WR_DATA_HI`` 0                     High byte stored, go to ``ACC_WR_DATA_LO``
+``ACC_WR_DATA_LO`` 1                     Write executed if addressed, back to ``ACC_IDLE``
+``ACC_RD_ADDR``    2                     Read executed if addressed, back to ``ACC_IDLE``
+================== ===================== ==================================================
 
 A completed write to ``LATENCY``, ``INJ_CTRL``, ``INJ_DELAY`` or ``INJ_WIDTH`` is executed only with
 the flag of ID 15. The address compare for these line registers reads the stored address, which has
@@ -1532,10 +1532,19 @@ which reaches ``inj_o``, and ``m_hit_ready``, which reaches the hit and marker o
 drain's grant. The hand-over also lowers the block's clock, so the falling edge needs no evaluation
 of its own. Every other input reaches only ``clk_bx`` flops, so the block samples the same values at
 every edge. The rewrite fails the build if the block has any trigger other than the rising
-``clk_bx`` edge. The paths were listed with Yosys on the flattened column with its flops removed.
-``m_hit_ready`` was missing from the list at first, and a miter of two columns with the ready at 0
-and 1 proved that the valid outputs and the hit data never differ but did not close on the marker
-data within 22 minutes, so the ready is listed. It changes about once per block in a run.
+``clk_bx`` edge.
+
+``make lint`` derives the set of inputs from the RTL and fails when it differs from the file in
+either direction (``lint-edges``). Yosys reads the column of ``rtl/lroc_chip.f`` flat, regions
+included, and deletes its flops and memory write ports. The clean pass then removes every cell
+outside the outputs' combinational cones, and the inputs still read by a cell or joined to an
+output form the set. The paths are structural, so a path that the logic always blocks still counts,
+which costs only evaluations. A latch, an asynchronous set or reset, or an unclocked memory write
+port would hide a path and a clocked read port would add one, so any of them fails the check, as do
+a Yosys error and an empty or unreadable result. The check takes about 20 s of CPU time. ``m_hit_ready`` was missing from the
+hand-made list at first, and a miter of two columns with the ready at 0 and 1 proved that the valid
+outputs and the hit data never differ but did not close on the marker data within 22 minutes, so
+the ready is listed. It changes about once per block in a run.
 
 Counted with uprobes on the wrapper's functions, and on ``top_smoke`` also with debugger breakpoint
 counts, each block was evaluated 2.006 times per crossing over the 470 crossings of ``top_smoke``
@@ -1603,15 +1612,18 @@ starts a job only while its peak and those of the running jobs fit in nine tenth
 
 The whole ``bash .ci/run`` must fit 10,800 s of CPU time on the slowest machine of this kind, which is
 90 minutes on two cores. Its CPU time is the user and system time of all its processes, measured on
-the machine at hand. It is scaled to the slow machine by the ``bash .ci/run`` of release 1.2, which
-took 12,752 s there and is run again on the machine at hand from a clean clone of its commit, side
-by side with the run to be scaled and each held to four cores. The machine's speed changed by over a
-tenth between runs within one session (the same commit took 5,158 s alone on eight cores and 4,660 s
-in such a pair 17 minutes later), so only runs made side by side compare. The ratio of the two whole
-runs is used, because the ratios of single runs differ widely between the
+the machine at hand. It is scaled to the slow machine by the ``bash .ci/run`` of release 1.2 (commit
+``68e81ba``), which took 12,752 s there and is run again on the machine at hand from a clean clone of
+its commit, side by side with the run to be scaled and each held to four cores with ``taskset``.
+
+The machine's speed changed by over a tenth between runs within one session, so only runs made side
+by side compare. The commit of the README's figures took 5,158 s alone on eight cores and 4,660 s in
+such a pair 17 minutes later, and release 1.2's run took 5,719 s in that pair and 5,012 s in an
+earlier session. The machine's speed alone therefore moves a run's CPU time by about a tenth. The
+ratio of the two whole runs is used, because the ratios of single runs differ widely between the
 machines: ``target_trailer`` of release 1.2 took 843 s on the slow machine and 294 s to 411 s on the
 8-core machine of the README's figures, and ``ccol_random_1`` 192 s and 43 s. The README gives both
-figures.
+figures of the pair and the scaled CPU time.
 
 9.5 Target runs
 ---------------
