@@ -28,7 +28,7 @@ module lroc_cmd (
 );
 
   localparam NIBBLE_W = `LROC_CMD_W;
-  localparam FRAME_W = `LROC_FRAME_W;
+  localparam FRAME_W = `LROC_CMD_FRAME_W;
   localparam CANDIDATES = 4;
   localparam WINDOW_W = FRAME_W + CANDIDATES;
   localparam SEARCH_W = 2;

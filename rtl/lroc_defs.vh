@@ -157,7 +157,7 @@
 // -----------------------------------------------------------------------------
 // Command frames
 // -----------------------------------------------------------------------------
-`define LROC_FRAME_W          16
+`define LROC_CMD_FRAME_W      16
 `define LROC_CMD_W            4
 `define LROC_FR_CODE          15:12
 `define LROC_FR_PAYLOAD       11:2
