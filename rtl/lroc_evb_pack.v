@@ -8,6 +8,8 @@ module lroc_evb_pack (
     input  wire                         rst_per,
     input  wire [    `LROC_PHASE_W-1:0] bx_phase,
     input  wire [`LROC_PACK_HOLD_W-1:0] cfg_pack_hold,
+    input  wire                         chip_tagged,
+    input  wire [  `LROC_CHIP_ID_W-1:0] chip_id,
     input  wire                         s_item_valid,
     input  wire [    `LROC_PITEM_W-1:0] s_item_data,
     output wire                         s_item_ready,
@@ -33,9 +35,12 @@ module lroc_evb_pack (
   localparam HIT_TAIL_W = `LROC_OFFSET_W + `LROC_PIX_PER_REGION * `LROC_TOT_W;
   localparam TOTS_W = `LROC_PIX_PER_REGION * `LROC_TOT_W;
 
-  // block positions
+  // block positions, over the whole payload or over a tagged block's area
+  localparam AREA_W = `LROC_TB_AREA_W;
   localparam [POS_W:0] BLOCK_BITS = `LROC_BLOCK_W;
   localparam [POS_W:0] LAST_START = `LROC_BLOCK_W - `LROC_REC_MIN_ROOM;
+  localparam [POS_W:0] AREA_BITS = AREA_W;
+  localparam [POS_W:0] AREA_LAST_START = AREA_W - `LROC_REC_MIN_ROOM;
   localparam BLOCK_FIFO_DEPTH = 4;
   localparam BLOCK_FIFO_AW = 2;
 
@@ -161,11 +166,12 @@ module lroc_evb_pack (
   reg              rec_more_reg;
   reg              rec_more_next;
 
+  reg              flush_reg;
   wire             rec_load;
   wire             pack_accept;
   wire             block_ready;
 
-  assign pack_accept  = rec_valid_reg & block_ready;
+  assign pack_accept  = rec_valid_reg & block_ready & ~flush_reg;
   assign s_item_ready = ~rec_valid_reg | pack_accept;
   assign rec_load     = s_item_valid & s_item_ready;
 
@@ -212,6 +218,9 @@ module lroc_evb_pack (
   reg                        hold_next;
   reg  [         HOLD_W-1:0] hold_cnt_reg;
   reg  [         HOLD_W-1:0] hold_cnt_next;
+  reg                        flush_next;
+  reg                        start_reg;
+  reg                        start_next;
   reg                        ev_done_reg;
   reg                        hdr_open_reg;
   reg                        hdr_open_next;
@@ -221,10 +230,17 @@ module lroc_evb_pack (
   wire [          REC_W-1:0] rec_word;
   wire [2*`LROC_BLOCK_W-1:0] placed;
   wire [  `LROC_BLOCK_W-1:0] merged;
+  wire [  `LROC_BLOCK_W-1:0] rest;
   wire [            POS_W:0] rec_end;
+  wire [          POS_W-1:0] rec_over;
+  wire [            POS_W:0] area_bits;
+  wire [            POS_W:0] last_start;
   wire                       pad_now;
+  wire                       flush_now;
+  wire                       block_start;
   reg                        block_valid;
-  reg  [  `LROC_BLOCK_W-1:0] block_data;
+  reg  [  `LROC_BLOCK_W-1:0] block_area;
+  wire [  `LROC_BLOCK_W-1:0] block_data;
 
   // A matrix reset can close the event after its trailer was queued. The table
   // holds the flag until the event is done, so it is added as the trailer enters
@@ -232,27 +248,41 @@ module lroc_evb_pack (
   assign rec_word = rec_data_reg |
       ({{(REC_W - 1) {1'b0}}, rec_trailer_reg & trailer_mreset} << MRESET_BIT);
 
+  // Tagged blocks hold records in their top 59 bits, below the chip ID and
+  // START, so the block ends at bit 59 of the part.
+  assign area_bits = chip_tagged ? AREA_BITS : BLOCK_BITS;
+  assign last_start = chip_tagged ? AREA_LAST_START : LAST_START;
+
   assign placed = {rec_word, {(2 * `LROC_BLOCK_W - REC_W) {1'b0}}} >> pos_reg;
   assign merged = part_reg | placed[2*`LROC_BLOCK_W-1:`LROC_BLOCK_W];
+  assign rest = chip_tagged ? placed[2*`LROC_BLOCK_W-1-AREA_W-:`LROC_BLOCK_W] :
+      placed[`LROC_BLOCK_W-1:0];
   assign rec_end = {1'b0, pos_reg} + rec_len_reg;
+  assign rec_over = rec_end[POS_W-1:0] - area_bits[POS_W-1:0];
   assign pad_now = hold_reg & (hold_cnt_reg >= cfg_pack_hold) & ~rec_valid_reg & block_ready;
+  assign flush_now = flush_reg & block_ready;
+
+  // A tagged event starts a block, so its header is placed at position 0.
+  assign block_start = start_reg | (pack_accept & rec_header_reg & (pos_reg == {POS_W{1'b0}}));
 
   always @* begin
     part_next     = part_reg;
     pos_next      = pos_reg;
     hold_next     = hold_reg;
     hold_cnt_next = hold_cnt_reg;
+    flush_next    = flush_reg;
     block_valid   = 1'b0;
-    block_data    = merged;
+    block_area    = merged;
 
     if (pack_accept) begin
-      if (rec_end >= BLOCK_BITS) begin
+      if (rec_end >= area_bits) begin
         block_valid = 1'b1;
-        part_next   = placed[`LROC_BLOCK_W-1:0];
-        pos_next    = rec_end[POS_W-1:0];
-      end else if ((rec_end > LAST_START) && !rec_more_reg) begin
-        // Fewer than four bits are left, so the block closes on zero bits. A
-        // continuation part is placed behind its first part all the same.
+        part_next   = rest;
+        pos_next    = rec_over;
+      end else if (((rec_end > last_start) || (chip_tagged && rec_trailer_reg)) && !rec_more_reg) begin
+        // The block closes on zero bits when fewer than four bits are left,
+        // and in a tagged event after the trailer. A continuation part is
+        // placed behind its first part all the same.
         block_valid = 1'b1;
         part_next   = {`LROC_BLOCK_W{1'b0}};
         pos_next    = {POS_W{1'b0}};
@@ -262,14 +292,31 @@ module lroc_evb_pack (
       end
     end else if (pad_now) begin
       block_valid = 1'b1;
-      block_data  = part_reg;
+      block_area  = part_reg;
       part_next   = {`LROC_BLOCK_W{1'b0}};
       pos_next    = {POS_W{1'b0}};
+    end else if (flush_now) begin
+      block_valid = 1'b1;
+      block_area = part_reg;
+      part_next = {part_reg[`LROC_BLOCK_W-AREA_W-1:0], {AREA_W{1'b0}}};
+      pos_next = (pos_reg >= AREA_BITS[POS_W-1:0]) ? pos_reg - AREA_BITS[POS_W-1:0] : {POS_W{1'b0}};
+    end
+
+    // A tagged part is written before the next record is placed when it
+    // holds a trailer, when fewer than four bits are left in it, or when it
+    // already fills an area. A 64-bit record that starts late in an area
+    // spans three blocks, and the block queue takes one per cycle.
+    if (pack_accept) begin
+      flush_next = chip_tagged & (pos_next != {POS_W{1'b0}}) &
+          (rec_trailer_reg | ({1'b0, pos_next} >= area_bits) |
+           (({1'b0, pos_next} > last_start) & ~rec_more_reg));
+    end else if (flush_now) begin
+      flush_next = 1'b0;
     end
 
     // hold of a partial block after a trailer
     if (pack_accept) begin
-      hold_next     = rec_trailer_reg & (pos_next != {POS_W{1'b0}});
+      hold_next     = rec_trailer_reg & (pos_next != {POS_W{1'b0}}) & ~chip_tagged;
       hold_cnt_next = {HOLD_W{1'b0}};
     end else if (pad_now) begin
       hold_next = 1'b0;
@@ -277,12 +324,15 @@ module lroc_evb_pack (
       hold_cnt_next = hold_cnt_reg + 1'b1;
     end
 
+    // START stays with the header's block until that block is written.
+    start_next = block_valid ? 1'b0 : block_start;
+
     // The header is open until the block that holds its last bit is written.
     // A header that runs into the next block stays open for that block.
-    hdr_open_next   = hdr_open_reg;
+    hdr_open_next = hdr_open_reg;
     hdr_placed_next = hdr_placed_reg;
     if (pack_accept && rec_header_reg) begin
-      hdr_placed_next = ~block_valid | (rec_end > BLOCK_BITS);
+      hdr_placed_next = ~block_valid | (rec_end > area_bits);
       hdr_open_next   = hdr_placed_next;
     end else if (hdr_placed_reg && block_valid) begin
       hdr_placed_next = 1'b0;
@@ -292,6 +342,9 @@ module lroc_evb_pack (
       hdr_open_next = 1'b1;
     end
   end
+
+  assign block_data = chip_tagged ? {chip_id, block_start, block_area[`LROC_BLOCK_W-1-:AREA_W]} :
+      block_area;
 
   always @(posedge clk_per) begin
     if (rst_per) begin
@@ -308,6 +361,8 @@ module lroc_evb_pack (
       pos_reg         <= {POS_W{1'b0}};
       hold_reg        <= 1'b0;
       hold_cnt_reg    <= {HOLD_W{1'b0}};
+      flush_reg       <= 1'b0;
+      start_reg       <= 1'b0;
       ev_done_reg     <= 1'b0;
       hdr_open_reg    <= 1'b0;
       hdr_placed_reg  <= 1'b0;
@@ -325,6 +380,8 @@ module lroc_evb_pack (
       pos_reg         <= pos_next;
       hold_reg        <= hold_next;
       hold_cnt_reg    <= hold_cnt_next;
+      flush_reg       <= flush_next;
+      start_reg       <= start_next;
       ev_done_reg     <= pack_accept & rec_trailer_reg;
       hdr_open_reg    <= hdr_open_next;
       hdr_placed_reg  <= hdr_placed_next;
