@@ -9,6 +9,7 @@ module lroc_lumi #(
 ) (
     input  wire                           clk_per,
     input  wire                           rst_per,
+    input  wire [    `LROC_CHIP_ID_W-1:0] chip_id,
     input  wire                           cfg_enable,
     input  wire [     `LROC_LUMI_K_W-1:0] cfg_k,
     input  wire                           s_cnt_valid,
@@ -274,6 +275,7 @@ module lroc_lumi #(
   ) u_read (
       .clk_per        (clk_per),
       .rst_per        (rst_per),
+      .chip_id        (chip_id),
       .start          (swap),
       .start_nibble   (nibble_reg),
       .start_orbits   (orbits_reg),

@@ -8,6 +8,7 @@ module lroc_lumi_read #(
 ) (
     input  wire                          clk_per,
     input  wire                          rst_per,
+    input  wire [   `LROC_CHIP_ID_W-1:0] chip_id,
     input  wire                          start,
     input  wire [ `LROC_LH_NIBBLE_W-1:0] start_nibble,
     input  wire [ `LROC_LH_ORBITS_W-1:0] start_orbits,
@@ -27,9 +28,10 @@ module lroc_lumi_read #(
   localparam BLOCK_W = `LROC_BLOCK_W;
   localparam BIN_W = `LROC_LUMI_BIN_W;
   localparam WORD_FIELD_W = `LROC_LUMI_AW;
-  // zero above and below the word index of a data block (50:40)
+  localparam ID_W = `LROC_CHIP_ID_W;
+  // zero between the chip ID (55:52) and the word index (50:40), and below it
   localparam WORD_LSB = 40;
-  localparam PAD_HIGH_W = BLOCK_W - 8 - WORD_LSB - WORD_FIELD_W;
+  localparam PAD_HIGH_W = BLOCK_W - 8 - ID_W - WORD_LSB - WORD_FIELD_W;
   localparam PAD_LOW_W = WORD_LSB - 2 * BIN_W;
   // entries carry a last-block flag above the payload
   localparam ENTRY_W = BLOCK_W + 1;
@@ -89,12 +91,7 @@ module lroc_lumi_read #(
         word_reg <= {AW{1'b0}};
         last_word_reg <= start_last_word;
         header_reg <= {
-          `LROC_BT_LUMI_HEADER,
-          start_nibble,
-          start_orbits,
-          start_bins,
-          {(8 - `LROC_LFLAG_W) {1'b0}},
-          start_flags
+          `LROC_BT_LUMI_HEADER, start_nibble, start_orbits, start_bins, chip_id, start_flags
         };
       end else begin
         if (last_sent) busy_reg <= 1'b0;
@@ -130,7 +127,7 @@ module lroc_lumi_read #(
 
   assign word_field = {{(WORD_FIELD_W - AW) {1'b0}}, read_word_reg};
   assign data_block = {
-    `LROC_BT_LUMI_DATA, {PAD_HIGH_W{1'b0}}, word_field, {PAD_LOW_W{1'b0}}, ram_bins
+    `LROC_BT_LUMI_DATA, chip_id, {PAD_HIGH_W{1'b0}}, word_field, {PAD_LOW_W{1'b0}}, ram_bins
   };
 
   assign fifo_s_valid = header_push | read_pending_reg;

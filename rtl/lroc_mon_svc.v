@@ -162,7 +162,7 @@ module lroc_mon_svc #(
           `LROC_BT_REGISTER, head, chip_id, {(BLOCK_W - 8 - ENTRY_W - ID_W) {1'b0}}
         };
       else if (mon_take)
-        out_block_reg <= {`LROC_BT_MONITOR, status, bcnt_now, mon_addr_reg, cnt_value, 4'd0};
+        out_block_reg <= {`LROC_BT_MONITOR, status, bcnt_now, mon_addr_reg, cnt_value, chip_id};
       else if (lumi_take) out_block_reg <= s_lumi_block;
     end
   end
