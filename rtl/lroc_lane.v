@@ -1,5 +1,5 @@
 // =============================================================================
-// lroc_lane.v : block queue, service share, scrambler and gearbox
+// lroc_lane.v : block queue, block choice, scrambler and gearbox
 // =============================================================================
 `include "lroc_defs.vh"
 
@@ -14,11 +14,14 @@ module lroc_lane (
     input  wire                     s_svc_valid,
     input  wire [`LROC_BLOCK_W-1:0] s_svc_block,
     output wire                     s_svc_ready,
+    input  wire                     s_fwd_valid,
+    input  wire [`LROC_FRAME_W-1:0] s_fwd_block,
+    output wire                     s_fwd_ready,
     output wire [ `LROC_LANE_W-1:0] lane_o
 );
 
-  localparam SYNC_W = 2;
-  localparam FRAME_W = SYNC_W + `LROC_BLOCK_W;
+  localparam SYNC_W = `LROC_SYNC_W;
+  localparam FRAME_W = `LROC_FRAME_W;
   localparam GEAR_W = 128;
   localparam FILL_W = 7;
   // a frame loads only below one word of fill
@@ -79,17 +82,37 @@ module lroc_lane (
 
   wire                     pick;
   wire                     take_svc;
+  wire                     take_fwd;
   wire                     take_data;
-  wire [`LROC_BLOCK_W-1:0] payload;
-  wire [       SYNC_W-1:0] sync;
+  reg  [`LROC_BLOCK_W-1:0] payload;
+  reg  [       SYNC_W-1:0] sync;
 
+  // A held service block goes when the share allows, then a forwarded block,
+  // then an own data block. A forwarded block keeps its own sync header and
+  // counts as neither service nor data block.
   assign pick         = (bx_phase == PHASE_PICK) & (fill_reg < WORD_BITS) & ~lane_clear;
   assign take_svc     = pick & s_svc_valid & (hist_reg == {HIST_W{1'b0}});
-  assign take_data    = pick & ~take_svc & fifo_m_valid;
+  assign take_fwd     = pick & ~take_svc & s_fwd_valid;
+  assign take_data    = pick & ~take_svc & ~take_fwd & fifo_m_valid;
   assign s_svc_ready  = take_svc;
+  assign s_fwd_ready  = take_fwd;
   assign fifo_m_ready = take_data;
-  assign payload      = take_svc ? s_svc_block : (take_data ? fifo_m_data : IDLE_BLOCK);
-  assign sync         = take_data ? `LROC_SYNC_DATA : `LROC_SYNC_CTRL;
+
+  always @* begin
+    if (take_svc) begin
+      payload = s_svc_block;
+      sync    = `LROC_SYNC_CTRL;
+    end else if (take_fwd) begin
+      payload = s_fwd_block[`LROC_BLOCK_W-1:0];
+      sync    = s_fwd_block[FRAME_W-1-:SYNC_W];
+    end else if (take_data) begin
+      payload = fifo_m_data;
+      sync    = `LROC_SYNC_DATA;
+    end else begin
+      payload = IDLE_BLOCK;
+      sync    = `LROC_SYNC_CTRL;
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // Scrambler
