@@ -14,7 +14,9 @@ module lroc_cfg #(
     input  wire [       `LROC_RADDR_W-1:0] s_reg_addr,
     input  wire [     `LROC_RDATA16_W-1:0] s_reg_wdata,
     input  wire [     `LROC_CHIP_ID_W-1:0] chip_id_pins,
+    input  wire                            tagged_pin,
     output wire [     `LROC_CHIP_ID_W-1:0] chip_id,
+    output wire                            chip_tagged,
     output wire [       `LROC_STAMP_W-1:0] cfg_latency,
     output wire [       `LROC_STAMP_W-1:0] cfg_latency_eff,
     output wire [      `LROC_WINDOW_W-1:0] cfg_window,
@@ -34,6 +36,7 @@ module lroc_cfg #(
     output wire [`LROC_DSY_INTERVAL_W-1:0] cfg_dsy_interval,
     output wire                            cfg_lumi_enable,
     output wire [      `LROC_LUMI_K_W-1:0] cfg_lumi_k,
+    output wire                            cfg_forward,
     output wire                            latency_written,
     output wire                            orbit_written,
     output wire                            correction,
@@ -65,6 +68,7 @@ module lroc_cfg #(
   localparam RDATA_W = `LROC_RDATA_W;
   localparam MASK_W = 2 * DATA_W;
   localparam INJ_DELAY_W = `LROC_INJ_FINE_W + `LROC_INJ_COARSE_W;
+  localparam STRAP_W = `LROC_CHIP_ID_W + 1;
   localparam [`LROC_STAMP_W-1:0] LAT_OFFSET = `LROC_LAT_OFFSET;
   localparam [`LROC_PHASE_W-1:0] PHASE_CAPTURE = `LROC_PHASE_COL_READ;
 
@@ -106,8 +110,9 @@ module lroc_cfg #(
   wire [      `LROC_PIXCFG_W-1:0] pix_data_q;
   wire [                OP_W-1:0] pix_cmd_q;
   wire [        `LROC_LUMI_K_W:0] lumi_ctrl_q;
-  wire [     `LROC_CHIP_ID_W-1:0] chip_id_q;
-  wire [                    19:0] corrected;
+  wire                            merge_q;
+  wire [             STRAP_W-1:0] chip_id_q;
+  wire [                    20:0] corrected;
 
   lroc_tmr #(
       .WIDTH      (`LROC_STAMP_W),
@@ -329,7 +334,7 @@ module lroc_cfg #(
   // k in bits 4:1, enable in bit 0
   lroc_tmr #(
       .WIDTH      (`LROC_LUMI_K_W + 1),
-      .RESET_VALUE(5'd0)
+      .RESET_VALUE({STRAP_W{1'b0}})
   ) u_lumi_ctrl (
       .clk      (clk_per),
       .rst      (rst_per),
@@ -339,19 +344,32 @@ module lroc_cfg #(
       .corrected(corrected[18])
   );
 
-  // The chip ID has no reset value. It is written from the synchronized
-  // strap pins in every cycle of a periphery reset and keeps the value of the
-  // last one, so a pin change after the reset has no effect.
+  // The chip ID and the tagged strap above it have no reset value. They are
+  // written from the synchronized strap pins in every cycle of a periphery
+  // reset and keep the value of the last one, so a pin change after the reset
+  // has no effect.
   lroc_tmr #(
-      .WIDTH      (`LROC_CHIP_ID_W),
-      .RESET_VALUE(4'd0)
+      .WIDTH      (STRAP_W),
+      .RESET_VALUE({STRAP_W{1'b0}})
   ) u_chip_id (
       .clk      (clk_per),
       .rst      (1'b0),
       .wr_en    (rst_per),
-      .wr_data  (chip_id_pins),
+      .wr_data  ({tagged_pin, chip_id_pins}),
       .q        (chip_id_q),
       .corrected(corrected[19])
+  );
+
+  lroc_tmr #(
+      .WIDTH      (1),
+      .RESET_VALUE(1'b0)
+  ) u_merge (
+      .clk      (clk_per),
+      .rst      (rst_per),
+      .wr_en    (wr_hit(local_wr, s_reg_addr, `LROC_REG_MERGE)),
+      .wr_data  (s_reg_wdata[`LROC_MERGE_FORWARD]),
+      .q        (merge_q),
+      .corrected(corrected[20])
   );
 
   // ---------------------------------------------------------------------------
@@ -381,7 +399,10 @@ module lroc_cfg #(
   assign cfg_mon_interval = mon_interval_q;
   assign cfg_dsy_interval = dsy_interval_q;
   assign cfg_lumi_enable = lumi_ctrl_q[0];
-  assign chip_id = chip_id_q;
+  assign chip_id = chip_id_q[`LROC_CHIP_ID_W-1:0];
+  assign chip_tagged = chip_id_q[`LROC_CHIP_TAGGED];
+  // forwarding acts only on a tagged chip
+  assign cfg_forward = merge_q & chip_id_q[`LROC_CHIP_TAGGED];
   assign cfg_lumi_k       = (lumi_ctrl_q[`LROC_LUMI_K_W:1] < `LROC_LUMI_K_MIN) ? `LROC_LUMI_K_MIN :
                             lumi_ctrl_q[`LROC_LUMI_K_W:1];
 
@@ -453,7 +474,8 @@ module lroc_cfg #(
       local_rdata = {
         {(DATA_W - `LROC_LUMI_CTRL_W) {1'b0}}, lumi_ctrl_q[`LROC_LUMI_K_W:1], 3'd0, lumi_ctrl_q[0]
       };
-      `LROC_REG_CHIP_ID: local_rdata = {{(DATA_W - `LROC_CHIP_ID_W) {1'b0}}, chip_id_q};
+      `LROC_REG_MERGE: local_rdata = {{(DATA_W - 1) {1'b0}}, merge_q};
+      `LROC_REG_CHIP_ID: local_rdata = {{(DATA_W - STRAP_W) {1'b0}}, chip_id_q};
       default: local_rdata = {DATA_W{1'b0}};
     endcase
   end

@@ -36,6 +36,7 @@ rtl/lroc_lane.v
 rtl/lroc_lumi_sum.v
 rtl/lroc_lumi.v
 rtl/lroc_lumi_read.v
+rtl/lroc_merge.v
 
 // matrix
 rtl/lroc_region.v

@@ -52,6 +52,13 @@ module lroc_mon #(
     input  wire                              lumi_ext,
     input  wire [                       2:0] lumi_status,
     input  wire [     `LROC_LH_NIBBLE_W-1:0] lumi_nibble,
+    input  wire                              merge_locked,
+    input  wire [           `LROC_CNT_W-1:0] cnt_mrg_hdr,
+    input  wire [           `LROC_CNT_W-1:0] cnt_mrg_type,
+    input  wire [           `LROC_CNT_W-1:0] cnt_mrg_own,
+    input  wire [           `LROC_CNT_W-1:0] cnt_mrg_lock,
+    input  wire [           `LROC_CNT_W-1:0] cnt_mrg_full,
+    output wire                              cnt_clear,
     output wire [          `LROC_BCNT_W-1:0] bcnt,
     output wire                              bc_err,
     output wire                              desync,
@@ -155,6 +162,7 @@ module lroc_mon #(
 
   assign sample = (bx_phase == PHASE_SAMPLE);
   assign clear = s_mon_wr_valid & (s_mon_addr == `LROC_REG_CNT_CLEAR) & s_mon_wdata[0];
+  assign cnt_clear = clear;
 
   // in register order from CNT_FRAMES
   assign events = {
@@ -196,19 +204,31 @@ module lroc_mon #(
   reg  [DATA_W-1:0] rdata_reg;
 
   assign status = {
-    {(DATA_W - 6) {1'b0}}, tags_checked, bc_checked, stamps_valid, desync, trig_busy, locked
+    {(DATA_W - 7) {1'b0}},
+    merge_locked,
+    tags_checked,
+    bc_checked,
+    stamps_valid,
+    desync,
+    trig_busy,
+    locked
   };
 
   always @* begin
     case (s_mon_addr)
-      `LROC_REG_STATUS:      rdata_next = status;
-      `LROC_REG_EVCNT_LO:    rdata_next = evcnt[15:0];
-      `LROC_REG_EVCNT_HI:    rdata_next = evcnt[31:16];
-      `LROC_REG_BCNT:        rdata_next = {{(DATA_W - `LROC_BCNT_W) {1'b0}}, bcnt_now};
-      `LROC_REG_NEXT_TAG:    rdata_next = {{(DATA_W - `LROC_TAG_W) {1'b0}}, next_tag};
-      `LROC_REG_LUMI_STATUS: rdata_next = {{(DATA_W - 3) {1'b0}}, lumi_status};
-      `LROC_REG_LUMI_NIBBLE: rdata_next = lumi_nibble;
-      default:               rdata_next = rd_count;
+      `LROC_REG_STATUS:       rdata_next = status;
+      `LROC_REG_EVCNT_LO:     rdata_next = evcnt[15:0];
+      `LROC_REG_EVCNT_HI:     rdata_next = evcnt[31:16];
+      `LROC_REG_BCNT:         rdata_next = {{(DATA_W - `LROC_BCNT_W) {1'b0}}, bcnt_now};
+      `LROC_REG_NEXT_TAG:     rdata_next = {{(DATA_W - `LROC_TAG_W) {1'b0}}, next_tag};
+      `LROC_REG_LUMI_STATUS:  rdata_next = {{(DATA_W - 3) {1'b0}}, lumi_status};
+      `LROC_REG_LUMI_NIBBLE:  rdata_next = lumi_nibble;
+      `LROC_REG_CNT_MRG_HDR:  rdata_next = cnt_mrg_hdr;
+      `LROC_REG_CNT_MRG_TYPE: rdata_next = cnt_mrg_type;
+      `LROC_REG_CNT_MRG_OWN:  rdata_next = cnt_mrg_own;
+      `LROC_REG_CNT_MRG_LOCK: rdata_next = cnt_mrg_lock;
+      `LROC_REG_CNT_MRG_FULL: rdata_next = cnt_mrg_full;
+      default:                rdata_next = rd_count;
     endcase
   end
 

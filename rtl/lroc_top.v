@@ -12,6 +12,8 @@ module lroc_top #(
     input  wire                                            rst_bx_n,
     input  wire [                         `LROC_CMD_W-1:0] cmd_i,
     input  wire [                     `LROC_CHIP_ID_W-1:0] chip_id_i,
+    input  wire                                            tagged_i,
+    input  wire [                        `LROC_LANE_W-1:0] merge_i,
     input  wire [             N_COL*`LROC_PIX_PER_COL-1:0] disc_i,
     output wire [             N_COL*`LROC_PIX_PER_COL-1:0] inj_o,
     output wire [N_COL*`LROC_PIX_PER_COL*`LROC_TRIM_W-1:0] trim_o,
@@ -53,17 +55,19 @@ module lroc_top #(
   );
 
   // ---------------------------------------------------------------------------
-  // Chip ID pins
+  // Strap pins
   // ---------------------------------------------------------------------------
   wire [`LROC_CHIP_ID_W-1:0] chip_id_pins;
+  wire                       tagged_pin;
   wire [`LROC_CHIP_ID_W-1:0] chip_id;
+  wire                       chip_tagged;
 
   lroc_sync #(
-      .WIDTH(`LROC_CHIP_ID_W)
+      .WIDTH(`LROC_CHIP_ID_W + 1)
   ) u_chip_id_sync (
       .clk(clk_per),
-      .d  (chip_id_i),
-      .q  (chip_id_pins)
+      .d  ({tagged_i, chip_id_i}),
+      .q  ({tagged_pin, chip_id_pins})
   );
 
   // ---------------------------------------------------------------------------
@@ -132,6 +136,7 @@ module lroc_top #(
   wire [`LROC_DSY_INTERVAL_W-1:0] cfg_dsy_interval;
   wire                            cfg_lumi_enable;
   wire [      `LROC_LUMI_K_W-1:0] cfg_lumi_k;
+  wire                            cfg_forward;
   wire                            cfg_latency_written;
   wire                            cfg_orbit_written;
   wire                            cfg_correction;
@@ -164,7 +169,9 @@ module lroc_top #(
       .s_reg_addr        (cmd_reg_addr),
       .s_reg_wdata       (cmd_reg_wdata),
       .chip_id_pins      (chip_id_pins),
+      .tagged_pin        (tagged_pin),
       .chip_id           (chip_id),
+      .chip_tagged       (chip_tagged),
       .cfg_latency       (cfg_latency),
       .cfg_latency_eff   (cfg_latency_eff),
       .cfg_window        (cfg_window),
@@ -184,6 +191,7 @@ module lroc_top #(
       .cfg_dsy_interval  (cfg_dsy_interval),
       .cfg_lumi_enable   (cfg_lumi_enable),
       .cfg_lumi_k        (cfg_lumi_k),
+      .cfg_forward       (cfg_forward),
       .latency_written   (cfg_latency_written),
       .orbit_written     (cfg_orbit_written),
       .correction        (cfg_correction),
@@ -291,6 +299,13 @@ module lroc_top #(
   wire                              lumi_blk_valid;
   wire [         `LROC_BLOCK_W-1:0] lumi_blk_data;
   wire                              lumi_blk_ready;
+  wire                              merge_locked;
+  wire [           `LROC_CNT_W-1:0] merge_cnt_header;
+  wire [           `LROC_CNT_W-1:0] merge_cnt_type;
+  wire [           `LROC_CNT_W-1:0] merge_cnt_own;
+  wire [           `LROC_CNT_W-1:0] merge_cnt_lock;
+  wire [           `LROC_CNT_W-1:0] merge_cnt_full;
+  wire                              cnt_clear;
 
   lroc_mon #(
       .N_COL(N_COL)
@@ -341,6 +356,13 @@ module lroc_top #(
       .lumi_ext          (lumi_ext),
       .lumi_status       (lumi_status),
       .lumi_nibble       (lumi_nibble),
+      .merge_locked      (merge_locked),
+      .cnt_mrg_hdr       (merge_cnt_header),
+      .cnt_mrg_type      (merge_cnt_type),
+      .cnt_mrg_own       (merge_cnt_own),
+      .cnt_mrg_lock      (merge_cnt_lock),
+      .cnt_mrg_full      (merge_cnt_full),
+      .cnt_clear         (cnt_clear),
       .bcnt              (mon_bcnt),
       .bc_err            (mon_bc_err),
       .desync            (mon_desync),
@@ -465,6 +487,7 @@ module lroc_top #(
   lroc_lumi u_lumi (
       .clk_per     (clk_per),
       .rst_per     (rst_per),
+      .chip_id     (chip_id),
       .cfg_enable  (cfg_lumi_enable),
       .cfg_k       (cfg_lumi_k),
       .s_cnt_valid (cnt_valid),
@@ -496,6 +519,8 @@ module lroc_top #(
       .cfg_hit_cap    (cfg_hit_cap),
       .cfg_pack_hold  (cfg_pack_hold),
       .cfg_tree_format(cfg_tree_format),
+      .chip_tagged    (chip_tagged),
+      .chip_id        (chip_id),
       .s_ev_valid     (ev_valid),
       .s_ev_desc      (ev_desc),
       .s_ev_ready     (ev_ready),
@@ -514,6 +539,32 @@ module lroc_top #(
       .m_block_ready  (block_ready),
       .marker_err     (evb_marker_err),
       .trunc          (evb_trunc)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Merging input
+  // ---------------------------------------------------------------------------
+  wire                     fwd_valid;
+  wire [`LROC_FRAME_W-1:0] fwd_block;
+  wire                     fwd_ready;
+
+  lroc_merge u_merge (
+      .clk_per    (clk_per),
+      .rst_per    (rst_per),
+      .bx_phase   (bx_phase),
+      .merge_i    (merge_i),
+      .chip_id    (chip_id),
+      .forward    (cfg_forward),
+      .cnt_clear  (cnt_clear),
+      .locked     (merge_locked),
+      .m_fwd_valid(fwd_valid),
+      .m_fwd_block(fwd_block),
+      .m_fwd_ready(fwd_ready),
+      .cnt_header (merge_cnt_header),
+      .cnt_type   (merge_cnt_type),
+      .cnt_own    (merge_cnt_own),
+      .cnt_lock   (merge_cnt_lock),
+      .cnt_full   (merge_cnt_full)
   );
 
   // ---------------------------------------------------------------------------
@@ -538,20 +589,30 @@ module lroc_top #(
   genvar lane;
   generate
     for (lane = 0; lane < `LROC_LANES; lane = lane + 1) begin : g_lane
-      wire lane_enable;
-      wire lane_svc_valid;
-      wire lane_svc_ready;
+      wire                     lane_enable;
+      wire                     lane_svc_valid;
+      wire                     lane_svc_ready;
+      wire                     lane_fwd_valid;
+      wire [`LROC_FRAME_W-1:0] lane_fwd_block;
+      wire                     lane_fwd_ready;
 
-      // Service blocks use lane 0 only, so the other lanes' ready is left open.
+      // Service and forwarded blocks use lane 0 only, so the other lanes'
+      // ready flags are left open.
       if (lane == 0) begin : g_svc
         assign lane_enable    = 1'b1;
         assign lane_svc_valid = svc_valid;
         assign svc_ready      = lane_svc_ready;
+        assign lane_fwd_valid = fwd_valid;
+        assign lane_fwd_block = fwd_block;
+        assign fwd_ready      = lane_fwd_ready;
       end else begin : g_data
         assign lane_enable    = (cfg_lanes >= lane);
         assign lane_svc_valid = 1'b0;
+        assign lane_fwd_valid = 1'b0;
+        assign lane_fwd_block = {`LROC_FRAME_W{1'b0}};
         /* verilator lint_off UNUSEDSIGNAL */
         wire unused_svc_ready = lane_svc_ready;
+        wire unused_fwd_ready = lane_fwd_ready;
         /* verilator lint_on UNUSEDSIGNAL */
       end
 
@@ -566,6 +627,9 @@ module lroc_top #(
           .s_svc_valid (lane_svc_valid),
           .s_svc_block (svc_block),
           .s_svc_ready (lane_svc_ready),
+          .s_fwd_valid (lane_fwd_valid),
+          .s_fwd_block (lane_fwd_block),
+          .s_fwd_ready (lane_fwd_ready),
           .lane_o      (lane_o[lane*`LROC_LANE_W+:`LROC_LANE_W])
       );
     end
