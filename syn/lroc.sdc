@@ -22,7 +22,7 @@ create_generated_clock -name clk_bx -source [get_ports clk_per] -divide_by 10 \
 set io_max [expr {0.2 * $per_period}]
 set io_min [expr {0.02 * $per_period}]
 
-set bx_inputs   [get_ports {rst_per_n rst_bx_n cmd_i* chip_id_i* disc_i*}]
+set bx_inputs   [get_ports {rst_per_n rst_bx_n cmd_i* merge_i* chip_id_i* tagged_i disc_i*}]
 set bx_outputs  [get_ports {trim_o* lane_o* busy_o}]
 set per_outputs [get_ports {inj_o*}]
 
