@@ -26,6 +26,7 @@
 #define LROC_REG_PIX_CMD        0x12u
 #define LROC_REG_PIX_RDATA      0x13u
 #define LROC_REG_LUMI_CTRL      0x14u
+#define LROC_REG_MERGE          0x15u
 
 /* ---- Counters and status ------------------------------------------------ */
 #define LROC_REG_CNT_FRAMES     0x20u
@@ -49,6 +50,11 @@
 #define LROC_REG_LUMI_STATUS    0x35u
 #define LROC_REG_LUMI_NIBBLE    0x36u
 #define LROC_REG_CHIP_ID        0x37u
+#define LROC_REG_CNT_MRG_HDR    0x38u
+#define LROC_REG_CNT_MRG_TYPE   0x39u
+#define LROC_REG_CNT_MRG_OWN    0x3Au
+#define LROC_REG_CNT_MRG_LOCK   0x3Bu
+#define LROC_REG_CNT_MRG_FULL   0x3Cu
 #define LROC_REG_CNT_CLEAR      0x3Fu
 #define LROC_REG_CNT_LOSS(col)  (0x40u + (unsigned)(col))
 
@@ -79,6 +85,11 @@
 #define LROC_STATUS_STAMP_VALID 0x0008u
 #define LROC_STATUS_BC_CHECKED  0x0010u
 #define LROC_STATUS_TAGS_CHECKED 0x0020u
+#define LROC_STATUS_MERGE_LOCKED 0x0040u
+
+#define LROC_CHIP_ID_ID(value)  ((unsigned)((value) & 0xFu))
+#define LROC_CHIP_ID_TAGGED     0x0010u
+#define LROC_MERGE_FORWARD      0x0001u
 
 #define LROC_CNT_CLEAR_ALL      0x0001u
 
@@ -108,29 +119,64 @@
 #define LROC_CMD_DATA(byte, index) \
   ((((unsigned)(byte) & 0xFFu) << 4) | (((unsigned)(index) & 0x3u) << 2))
 
-/* ---- Register blocks (type 0x33) ---------------------------------------- */
+/* ---- Block types (control blocks, type in payload bits 63:56) ----------- */
+#define LROC_BLOCK_TYPE(payload)  ((unsigned)(((payload) >> 56) & 0xFFu))
+#define LROC_BT_IDLE              0x1Eu
 #define LROC_BT_REGISTER          0x33u
+#define LROC_BT_MONITOR           0x4Bu
+#define LROC_BT_LUMI_HEADER       0x55u
+#define LROC_BT_LUMI_DATA         0x66u
+#define LROC_BT_BREAK             0x78u
+
+/* sync headers */
+#define LROC_SYNC_DATA            0x1u
+#define LROC_SYNC_CTRL            0x2u
+
+/* ---- Tagged data blocks ------------------------------------------------- */
+#define LROC_TB_CHIP_ID(payload)  ((unsigned)(((payload) >> 60) & 0xFu))
+#define LROC_TB_START(payload)    ((unsigned)(((payload) >> 59) & 1u))
+#define LROC_TB_AREA(payload)     ((payload) & 0x07FFFFFFFFFFFFFFull)
+#define LROC_TB_AREA_BITS         59u
+
+/* ---- Register blocks ---------------------------------------------------- */
 #define LROC_RB_ADDR(payload)     ((unsigned)(((payload) >> 48) & 0xFFu))
 #define LROC_RB_DATA(payload)     ((unsigned)(((payload) >> 32) & 0xFFFFu))
 #define LROC_RB_CHIP_ID(payload)  ((unsigned)(((payload) >> 28) & 0xFu))
 
-/* ---- Luminosity blocks (control blocks, type in payload bits 63:56) ----- */
-#define LROC_BLOCK_TYPE(payload)  ((unsigned)(((payload) >> 56) & 0xFFu))
-#define LROC_BT_LUMI_HEADER       0x55u
-#define LROC_BT_LUMI_DATA         0x66u
+/* ---- Monitoring blocks -------------------------------------------------- */
+#define LROC_MB_STATUS(payload)   ((unsigned)(((payload) >> 40) & 0xFFFFu))
+#define LROC_MB_BCNT(payload)     ((unsigned)(((payload) >> 28) & 0xFFFu))
+#define LROC_MB_ADDR(payload)     ((unsigned)(((payload) >> 20) & 0xFFu))
+#define LROC_MB_VALUE(payload)    ((unsigned)(((payload) >> 4) & 0xFFFFu))
+#define LROC_MB_CHIP_ID(payload)  ((unsigned)((payload) & 0xFu))
 
+/* ---- Luminosity blocks -------------------------------------------------- */
 #define LROC_LH_NIBBLE(payload)   ((unsigned)(((payload) >> 40) & 0xFFFFu))
 #define LROC_LH_ORBITS(payload)   ((unsigned long)(((payload) >> 20) & 0xFFFFFu))
 #define LROC_LH_BINS(payload)     ((unsigned)(((payload) >> 8) & 0xFFFu))
-#define LROC_LH_FLAGS(payload)    ((unsigned)((payload) & 0xFFu))
+#define LROC_LH_CHIP_ID(payload)  ((unsigned)(((payload) >> 4) & 0xFu))
+#define LROC_LH_FLAGS(payload)    ((unsigned)((payload) & 0xFu))
 #define LROC_LFLAG_EXTENDED       0x01u
 #define LROC_LFLAG_ORBIT          0x02u
 #define LROC_LFLAG_MRESET         0x04u
 #define LROC_LFLAG_SATURATED      0x08u
 
+#define LROC_LD_CHIP_ID(payload)  ((unsigned)(((payload) >> 52) & 0xFu))
 #define LROC_LD_WORD(payload)     ((unsigned)(((payload) >> 40) & 0x7FFu))
 #define LROC_LD_BIN_EVEN(payload) ((unsigned long)(((payload) >> 19) & 0x7FFFFu))
 #define LROC_LD_BIN_ODD(payload)  ((unsigned long)((payload) & 0x7FFFFu))
 #define LROC_LUMI_BIN_MAX         0x7FFFFul
+
+/* ---- Break blocks ------------------------------------------------------- */
+#define LROC_BRK_CHIP_ID(payload) ((unsigned)(((payload) >> 52) & 0xFu))
+#define LROC_BRK_CAUSE(payload)   ((unsigned)(((payload) >> 40) & 0x3Fu))
+#define LROC_BRK_DROPPED(payload) ((unsigned)((payload) & 0xFFFFu))
+#define LROC_BRK_DROPPED_MAX      0xFFFFu
+#define LROC_CAUSE_FULL           0x01u
+#define LROC_CAUSE_HEADER         0x02u
+#define LROC_CAUSE_TYPE           0x04u
+#define LROC_CAUSE_OWN_ID         0x08u
+#define LROC_CAUSE_UNLOCK         0x10u
+#define LROC_CAUSE_ENABLE         0x20u
 
 #endif /* LROC_REGS_H */
