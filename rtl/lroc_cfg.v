@@ -111,7 +111,8 @@ module lroc_cfg #(
   wire [                OP_W-1:0] pix_cmd_q;
   wire [        `LROC_LUMI_K_W:0] lumi_ctrl_q;
   wire                            merge_q;
-  wire [             STRAP_W-1:0] chip_id_q;
+  wire [             STRAP_W-1:0] strap_q;
+  wire [     `LROC_CHIP_ID_W-1:0] chip_id_q;
   wire [                    20:0] corrected;
 
   lroc_tmr #(
@@ -356,7 +357,7 @@ module lroc_cfg #(
       .rst      (1'b0),
       .wr_en    (rst_per),
       .wr_data  ({tagged_pin, chip_id_pins}),
-      .q        (chip_id_q),
+      .q        (strap_q),
       .corrected(corrected[19])
   );
 
@@ -399,10 +400,11 @@ module lroc_cfg #(
   assign cfg_mon_interval = mon_interval_q;
   assign cfg_dsy_interval = dsy_interval_q;
   assign cfg_lumi_enable = lumi_ctrl_q[0];
-  assign chip_id = chip_id_q[`LROC_CHIP_ID_W-1:0];
-  assign chip_tagged = chip_id_q[`LROC_CHIP_TAGGED];
+  assign chip_id_q = strap_q[`LROC_CHIP_ID_W-1:0];
+  assign chip_id = chip_id_q;
+  assign chip_tagged = strap_q[`LROC_CHIP_TAGGED];
   // forwarding acts only on a tagged chip
-  assign cfg_forward = merge_q & chip_id_q[`LROC_CHIP_TAGGED];
+  assign cfg_forward = merge_q & strap_q[`LROC_CHIP_TAGGED];
   assign cfg_lumi_k       = (lumi_ctrl_q[`LROC_LUMI_K_W:1] < `LROC_LUMI_K_MIN) ? `LROC_LUMI_K_MIN :
                             lumi_ctrl_q[`LROC_LUMI_K_W:1];
 
@@ -475,7 +477,7 @@ module lroc_cfg #(
         {(DATA_W - `LROC_LUMI_CTRL_W) {1'b0}}, lumi_ctrl_q[`LROC_LUMI_K_W:1], 3'd0, lumi_ctrl_q[0]
       };
       `LROC_REG_MERGE: local_rdata = {{(DATA_W - 1) {1'b0}}, merge_q};
-      `LROC_REG_CHIP_ID: local_rdata = {{(DATA_W - STRAP_W) {1'b0}}, chip_id_q};
+      `LROC_REG_CHIP_ID: local_rdata = {{(DATA_W - STRAP_W) {1'b0}}, strap_q};
       default: local_rdata = {DATA_W{1'b0}};
     endcase
   end
