@@ -10,8 +10,8 @@ module lroc_cfg_chk (
     input wire [`LROC_STAMP_W-1:0] cfg_latency,
     input wire [`LROC_STAMP_W-1:0] cfg_latency_eff,
     input wire                     correction,
-    input wire [             19:0] corrected,
-    input wire [              3:0] chip_id,
+    input wire [             20:0] corrected,
+    input wire [              4:0] chip_id,
     input wire                     m_mon_wr_valid,
     input wire                     m_mon_rd_valid,
     input wire [`LROC_RADDR_W-1:0] m_mon_addr,
@@ -45,7 +45,7 @@ module lroc_cfg_chk (
   reg [`LROC_STAMP_W-1:0] latency_reg;
   reg [`LROC_STAMP_W-1:0] latency_eff_reg;
   reg [             31:0] col_mask_reg;
-  reg [              3:0] chip_id_reg;
+  reg [              4:0] chip_id_reg;
   reg                     id_fix_reg;
 
   always @(posedge clk_per) begin
@@ -58,7 +58,7 @@ module lroc_cfg_chk (
       rsp_reg       <= 1'b0;
       pix_rdata_reg <= {`LROC_RDATA_W{1'b0}};
       latency_reg   <= {`LROC_STAMP_W{1'b0}};
-      chip_id_reg   <= 4'd0;
+      chip_id_reg   <= 5'd0;
       id_fix_reg    <= 1'b0;
     end else begin
       latency_eff_reg <= cfg_latency_eff;
@@ -202,7 +202,7 @@ bind lroc_cfg lroc_cfg_chk u_cfg_chk (
     .cfg_latency_eff  (cfg_latency_eff),
     .correction       (correction),
     .corrected        (corrected),
-    .chip_id          (chip_id_q),
+    .chip_id          (strap_q),
     .m_mon_wr_valid   (m_mon_wr_valid),
     .m_mon_rd_valid   (m_mon_rd_valid),
     .m_mon_addr       (m_mon_addr),

@@ -8,6 +8,8 @@ module lroc_evb_chk #(
 ) (
     input wire                              clk_per,
     input wire                              rst_per,
+    input wire                              chip_tagged,
+    input wire [       `LROC_CHIP_ID_W-1:0] chip_id,
     input wire                              s_ev_valid,
     input wire [           `LROC_EVD_W-1:0] s_ev_desc,
     input wire                              s_ev_ready,
@@ -43,12 +45,17 @@ module lroc_evb_chk #(
     input wire                              pack_trailer,
     input wire                              hdr_open,
     input wire                              trunc,
-    input wire                              pad_now
+    input wire                              pad_now,
+    input wire                              flush_now,
+    input wire [         `LROC_BLOCK_W-1:0] pack_block
 );
 
   localparam REC_W = `LROC_PITEM_REC_W;
   localparam integer LAST_START_N = `LROC_BLOCK_W - `LROC_REC_MIN_ROOM;
+  localparam integer AREA_LAST_N = `LROC_TB_AREA_W - `LROC_REC_MIN_ROOM;
   localparam [5:0] LAST_START = LAST_START_N[5:0];
+  localparam [5:0] AREA_LAST = AREA_LAST_N[5:0];
+  localparam [7:0] AREA_BITS = `LROC_TB_AREA_W;
   localparam TRAILER_TAG_MSB = REC_W - 1 - 4;
 
   wire                         ev_accept;
@@ -59,6 +66,10 @@ module lroc_evb_chk #(
   wire [`LROC_HEADER_BITS-1:0] header_fields;
   wire [      `LROC_TAG_W-1:0] header_tag;
   wire [      `LROC_TAG_W-1:0] trailer_tag;
+  wire [                  5:0] last_start;
+  wire [                  7:0] area_end;
+  wire [                  7:0] cont_pos;
+  wire                         tagged_ok;
 
   assign ev_accept     = s_ev_valid & s_ev_ready;
   assign pack_header   = pack_accept & pack_is_header;
@@ -68,6 +79,11 @@ module lroc_evb_chk #(
   assign header_fields = pack_rec[REC_W-1-:`LROC_HEADER_BITS];
   assign header_tag    = header_fields[`LROC_HDR_TAG];
   assign trailer_tag   = pack_rec[TRAILER_TAG_MSB-:`LROC_TAG_W];
+  assign last_start    = chip_tagged ? AREA_LAST : LAST_START;
+  assign area_end      = chip_tagged ? AREA_BITS : 8'd64;
+  // where the part after this one starts, one or two areas on
+  assign cont_pos      = (pack_end >= 2 * area_end) ? pack_end - 2 * area_end :
+                         (pack_end >= area_end) ? pack_end - area_end : pack_end;
 
   // ---------------------------------------------------------------------------
   // History
@@ -88,6 +104,8 @@ module lroc_evb_chk #(
   reg                              hdr_taken_reg;
   reg                              waiting_reg;
   reg [                       1:0] hdr_blocks_reg;
+  reg                              start_due_reg;
+  reg                              trailer_over_reg;
 
   always @(posedge clk_per) begin
     if (rst_per) begin
@@ -103,6 +121,7 @@ module lroc_evb_chk #(
       hdr_taken_reg  <= 1'b0;
       hdr_blocks_reg <= 2'd0;
       waiting_reg    <= 1'b0;
+      start_due_reg  <= 1'b0;
     end else begin
       ev_hold_reg    <= s_ev_valid & ~s_ev_ready;
       block_hold_reg <= m_block_valid & ~m_block_ready;
@@ -120,7 +139,7 @@ module lroc_evb_chk #(
       waiting_reg <= pack_load | (waiting_reg & ~pack_accept);
       if (pack_accept) begin
         cont_reg     <= pack_more;
-        cont_pos_reg <= pack_end[5:0];
+        cont_pos_reg <= cont_pos[5:0];
       end
 
       // The header is open from the cycle after it is taken until the block
@@ -129,13 +148,18 @@ module lroc_evb_chk #(
         hdr_taken_reg  <= 1'b1;
         hdr_blocks_reg <= 2'd0;
       end else if (pack_header) begin
-        hdr_blocks_reg <= ((pack_end > 8'd64) ? 2'd2 : 2'd1) - {1'b0, block_valid};
-        hdr_taken_reg  <= ~block_valid | (pack_end > 8'd64);
+        hdr_blocks_reg <= ((pack_end > area_end) ? 2'd2 : 2'd1) - {1'b0, block_valid};
+        hdr_taken_reg  <= ~block_valid | (pack_end > area_end);
       end else if (hdr_taken_reg && block_valid && (hdr_blocks_reg != 2'd0)) begin
         hdr_blocks_reg <= hdr_blocks_reg - 2'd1;
         hdr_taken_reg  <= (hdr_blocks_reg != 2'd1);
       end
     end
+    // a tagged header opens its block, which carries START
+    if (rst_per || block_valid) start_due_reg <= 1'b0;
+    else if (pack_header) start_due_reg <= 1'b1;
+    if (rst_per || flush_now) trailer_over_reg <= 1'b0;
+    else if (pack_accept) trailer_over_reg <= pack_trailer & (pack_end > area_end);
     ev_desc_reg    <= s_ev_desc;
     block_data_reg <= m_block_data;
     hit_data_reg   <= s_hit_data;
@@ -179,6 +203,16 @@ module lroc_evb_chk #(
 
   assign check_off = rst_per | ~reset_done;
 
+  // A tagged block carries the chip ID, START exactly on the block that opens
+  // with a header, and a header never starts elsewhere.
+  assign tagged_ok = !chip_tagged ||
+      ((!pack_header || (pack_pos == 6'd0)) &&
+       (!block_valid || ((pack_block[`LROC_TB_ID] == chip_id) &&
+                         (pack_block[`LROC_TB_START] == (start_due_reg || pack_header)))) &&
+       (!(m_block_valid && m_block_data[`LROC_TB_START]) ||
+        (m_block_data[`LROC_TB_START-1-:2] == `LROC_REC_HEADER)) &&
+       !pad_now);
+
   // ---------------------------------------------------------------------------
   // Properties
   // ---------------------------------------------------------------------------
@@ -199,7 +233,9 @@ module lroc_evb_chk #(
       assert (!pack_header || (in_flight_reg && (header_tag == tag_reg)));
       assert (!(pack_accept && pack_trailer) || (in_flight_reg && (trailer_tag == tag_reg)));
       assert (!m_ev_done || in_flight_reg);
-      assert (!pack_accept || cont_reg || (pack_pos <= LAST_START));
+      assert (!pack_accept || cont_reg || (pack_pos <= last_start));
+      assert (tagged_ok);
+      assert (!(pack_accept && flush_now));
       assert (!(pack_accept && cont_reg) || (pack_pos == cont_pos_reg));
       assert (!(pack_load && pack_item_more) || (pack_kind == `LROC_PITEM_RECORD));
       assert (!(pack_load && more_taken_reg) || ((pack_kind == `LROC_PITEM_RECORD) &&
@@ -271,8 +307,16 @@ module lroc_evb_chk #(
 
   a_record_room :
   assert property (@(posedge clk_per) disable iff (check_off)
-      !pack_accept || cont_reg || (pack_pos <= LAST_START))
+      !pack_accept || cont_reg || (pack_pos <= last_start))
   else $error("record started with fewer than four bits left in the block");
+
+  a_tagged_block :
+  assert property (@(posedge clk_per) disable iff (check_off) tagged_ok)
+  else $error("tagged block with a wrong chip ID or START, or an event not starting a block");
+
+  a_flush_alone :
+  assert property (@(posedge clk_per) disable iff (check_off) !(pack_accept && flush_now))
+  else $error("record placed while a tagged part waits to be written");
 
   a_cont_behind :
   assert property (@(posedge clk_per) disable iff (check_off)
@@ -308,6 +352,25 @@ module lroc_evb_chk #(
   c_hit_cap_trunc :
   cover property (@(posedge clk_per) disable iff (check_off) trunc);
 
+  c_tagged_start :
+  cover property (@(posedge clk_per) disable iff (check_off)
+      chip_tagged && m_block_valid && m_block_ready && m_block_data[`LROC_TB_START]);
+
+  // tagged parts written before the next record: after a trailer that runs
+  // into a second block, with fewer than four bits left, and from a record
+  // over three blocks
+  c_tagged_trailer_flush :
+  cover property (@(posedge clk_per) disable iff (check_off)
+      chip_tagged && flush_now && trailer_over_reg);
+
+  c_tagged_room_flush :
+  cover property (@(posedge clk_per) disable iff (check_off)
+      chip_tagged && flush_now && (pack_pos < AREA_BITS[5:0]) && (pack_pos > AREA_LAST));
+
+  c_tagged_three_blocks :
+  cover property (@(posedge clk_per) disable iff (check_off)
+      chip_tagged && flush_now && (pack_pos >= AREA_BITS[5:0]));
+
   c_hold_padding :
   cover property (@(posedge clk_per) disable iff (check_off) pad_now);
 
@@ -328,6 +391,8 @@ bind lroc_evb lroc_evb_chk #(
 ) u_evb_chk (
     .clk_per       (clk_per),
     .rst_per       (rst_per),
+    .chip_tagged   (chip_tagged),
+    .chip_id       (chip_id),
     .s_ev_valid    (s_ev_valid),
     .s_ev_desc     (s_ev_desc),
     .s_ev_ready    (s_ev_ready),
@@ -363,5 +428,7 @@ bind lroc_evb lroc_evb_chk #(
     .pack_trailer  (u_pack.rec_trailer_reg),
     .hdr_open      (hdr_open),
     .trunc         (trunc),
-    .pad_now       (u_pack.pad_now)
+    .pad_now       (u_pack.pad_now),
+    .flush_now     (u_pack.flush_now),
+    .pack_block    (u_pack.block_data)
 );

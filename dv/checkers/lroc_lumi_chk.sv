@@ -8,6 +8,7 @@ module lroc_lumi_chk #(
 ) (
     input wire                           clk_per,
     input wire                           rst_per,
+    input wire [    `LROC_CHIP_ID_W-1:0] chip_id,
     input wire                           cfg_enable,
     input wire                           s_cnt_valid,
     input wire [       `LROC_BCNT_W-1:0] s_cnt_bcnt,
@@ -292,10 +293,10 @@ module lroc_lumi_chk #(
   assign odd_index = {blk_word, 1'b1};
 
   assign blk_form_ok = !m_blk_valid ||
-      ((blk_type == `LROC_BT_LUMI_HEADER) && (m_blk_data[7:4] == 4'd0) &&
+      ((blk_type == `LROC_BT_LUMI_HEADER) && (m_blk_data[`LROC_LH_ID] == chip_id) &&
        (head_bins != {BINS_W{1'b0}}) && (head_bins <= BINS)) ||
-      ((blk_type == `LROC_BT_LUMI_DATA) && (m_blk_data[55:51] == 5'd0) &&
-       (m_blk_data[39:38] == 2'd0));
+      ((blk_type == `LROC_BT_LUMI_DATA) && (m_blk_data[`LROC_LD_ID] == chip_id) &&
+       (m_blk_data[51] == 1'b0) && (m_blk_data[39:38] == 2'd0));
   assign seq_ok = (!head_take || !seq_open_reg) &&
       (!data_take || (seq_open_reg && (blk_word == seq_next_reg)));
 
@@ -495,11 +496,12 @@ module lroc_lumi_chk #(
   assign word_after_1 = word_after_0 + {{(AW - 1) {1'b0}}, entry_data_1};
   assign word_after_pend = word_after_1 + {{(AW - 1) {1'b0}}, read_pending};
   assign entry_ok_0 = (fifo_level == 2'd0) || entry_head_0 && (entry_0 == {1'b0, read_header}) ||
-      entry_data_0 && (entry_0[55:51] == 5'd0) && (entry_0[39:38] == 2'd0) &&
+      entry_data_0 && (entry_0[`LROC_LD_ID] == chip_id) && (entry_0[51] == 1'b0) &&
+      (entry_0[39:38] == 2'd0) &&
       ((entry_0[`LROC_LD_WORD] == {{(INDEX_W - AW) {1'b0}}, first_word}) &&
        (entry_0[ENTRY_W-1] == (first_word == read_last)));
-  assign entry_ok_1 = (fifo_level != 2'd2) || entry_data_1 && (entry_1[55:51] == 5'd0) &&
-      (entry_1[39:38] == 2'd0) &&
+  assign entry_ok_1 = (fifo_level != 2'd2) || entry_data_1 &&
+      (entry_1[`LROC_LD_ID] == chip_id) && (entry_1[51] == 1'b0) && (entry_1[39:38] == 2'd0) &&
       ((entry_1[`LROC_LD_WORD] == {{(INDEX_W - AW) {1'b0}}, word_after_0}) &&
        (entry_1[ENTRY_W-1] == (word_after_0 == read_last)));
   assign h_seq_ok = reader_busy ?
@@ -522,7 +524,7 @@ module lroc_lumi_chk #(
   assign h_head_ok = (high < BINS) && (!reader_busy ||
       ((read_bins != {BINS_W{1'b0}}) && (read_bins <= BINS) &&
        (read_header[63:56] == `LROC_BT_LUMI_HEADER) &&
-       (read_header[7:4] == 4'd0) &&
+       (read_header[`LROC_LH_ID] == chip_id) &&
        ({{(BINS_W - AW) {1'b0}}, read_last} == ((read_bins - 1'b1) >> 1))));
 `else
   bit [BIN_W-1:0] model     [2][BINS];
@@ -601,7 +603,14 @@ module lroc_lumi_chk #(
   // Bunch counts stay inside the reduced bank, and counts keep the spacing
   // that the pipeline needs.
 `ifdef FORMAL
+  // The chip ID is taken as constant, since it changes only in a periphery
+  // reset, which empties the readout.
+  reg [`LROC_CHIP_ID_W-1:0] chip_id_reg;
+
+  always @(posedge clk_per) chip_id_reg <= chip_id;
+
   always @* begin
+    assume (chip_id == chip_id_reg);
     assume (spacing_ok);
     assume (!s_cnt_valid || (s_cnt_bcnt < BINS));
     assume (track < BINS);
@@ -803,6 +812,7 @@ bind lroc_lumi lroc_lumi_chk #(
 ) u_lumi_chk (
     .clk_per          (clk_per),
     .rst_per          (rst_per),
+    .chip_id          (chip_id),
     .cfg_enable       (cfg_enable),
     .s_cnt_valid      (s_cnt_valid),
     .s_cnt_bcnt       (s_cnt_bcnt),

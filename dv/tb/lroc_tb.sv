@@ -43,6 +43,8 @@ module lroc_tb;
       .rst_bx_n (rst_bx_n),
       .cmd_i    (cmd_i),
       .chip_id_i(chip_id_i),
+      .tagged_i (1'b0),
+      .merge_i  ({`LROC_LANE_W{1'b0}}),
       .disc_i   (disc_i),
       .inj_o    (inj_o),
       .trim_o   (trim_o),

@@ -24,6 +24,8 @@ gold-match clk_per
 gold-match rst_in
 gold-match bx_phase
 gold-match cfg_pack_hold
+gold-match chip_tagged
+gold-match chip_id
 gold-match s_item_valid
 gold-match s_item_data
 gold-match s_item_ready
