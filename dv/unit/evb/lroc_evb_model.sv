@@ -11,6 +11,7 @@ package lroc_evb_model_pkg;
   // ---------------------------------------------------------------------------
   localparam int MAX_COL = 32;
   localparam int BLOCK_BITS = 64;
+  localparam int TAGGED_AREA_BITS = 59;
   localparam int MIN_ROOM = 4;
   localparam int HEADER_BITS = 45;
   localparam int TRUNC_MAX = 65535;
@@ -342,11 +343,23 @@ package lroc_evb_model_pkg;
   // Stream decoder, interface sections 6.1 to 6.4
   // ---------------------------------------------------------------------------
   // Blocks arrive whole, so every bit of the block of the front bit is present.
+  // A tagged block (interface section 6.5) carries the chip ID in bits 63:60
+  // and START in bit 59, and its records fill bits 58:0.
   class evb_decoder;
     bit    bits    [$];
     int    blk;
     int    pos;
     int    n_blocks;
+    bit    is_tagged;
+    bit [3:0] chip_id;
+    int    area;
+    bit    start_bit[int];
+    int    start_checked;
+    int    n_starts;
+    int    n_crossing;
+    int    n_three;
+    int    n_late_long;
+    int    n_short_room;
     int    block_cycle[int];
     bit    in_event;
     bit    tree;
@@ -359,7 +372,19 @@ package lroc_evb_model_pkg;
 
     function new();
       n_blocks = 0;
+      n_starts = 0;
+      n_crossing = 0;
+      n_three = 0;
+      n_late_long = 0;
+      n_short_room = 0;
+      set_tagged(1'b0, 4'd0);
       restart();
+    endfunction
+
+    function void set_tagged(bit on, bit [3:0] id);
+      is_tagged = on;
+      chip_id = id;
+      area = on ? TAGGED_AREA_BITS : BLOCK_BITS;
     endfunction
 
     // a periphery reset drops the partial stream
@@ -367,6 +392,7 @@ package lroc_evb_model_pkg;
       bits.delete();
       recs.delete();
       blk = n_blocks;
+      start_checked = n_blocks - 1;
       pos = 0;
       in_event = 1'b0;
       have_hit = 1'b0;
@@ -376,9 +402,28 @@ package lroc_evb_model_pkg;
 
     function void push_block(bit [63:0] data, int cycle);
       block_cycle[n_blocks] = cycle;
-      for (int i = 63; i >= 0; i--) bits.push_back(data[i]);
+      if (is_tagged) begin
+        if (data[63:60] != chip_id)
+          errs.push_back($sformatf("block %0d: chip ID %0d, expected %0d", n_blocks, data[63:60],
+                                   chip_id));
+        start_bit[n_blocks] = data[59];
+        if (data[59]) n_starts++;
+      end
+      for (int i = area - 1; i >= 0; i--) bits.push_back(data[i]);
       n_blocks++;
       parse();
+    endfunction
+
+    // START is set exactly on the blocks whose area begins with a header.
+    // Blocks that no record starts in are passed on the way.
+    function void check_start(int at_blk, int at_pos, bit header);
+      if (!is_tagged || at_blk == start_checked) return;
+      for (int b = start_checked + 1; b < at_blk; b++)
+        if (start_bit[b]) errs.push_back($sformatf("block %0d: START without a header", b));
+      if (start_bit[at_blk] != (header && at_pos == 0))
+        errs.push_back($sformatf("block %0d: START %0d, first record at bit %0d is%s a header",
+                                 at_blk, start_bit[at_blk], at_pos, header ? "" : " not"));
+      start_checked = at_blk;
     endfunction
 
     function bit [31:0] peek(int from, int width);
@@ -392,7 +437,7 @@ package lroc_evb_model_pkg;
       for (int i = 0; i < width; i++) begin
         v = {v[30:0], bits.pop_front()};
         pos++;
-        if (pos == BLOCK_BITS) begin
+        if (pos == area) begin
           pos = 0;
           blk++;
         end
@@ -401,7 +446,7 @@ package lroc_evb_model_pkg;
     endfunction
 
     function void skip_block(string what);
-      int room = BLOCK_BITS - pos;
+      int room = area - pos;
       if (peek(0, room > 32 ? 32 : room) != 0 || (room > 32 && peek(32, room - 32) != 0))
         errs.push_back($sformatf("block %0d: %s from bit %0d is not zero", blk, what, pos));
       void'(take(room > 32 ? 32 : room));
@@ -434,7 +479,7 @@ package lroc_evb_model_pkg;
         int len;
         int room;
         if (bits.size() == 0) return;
-        room = BLOCK_BITS - pos;
+        room = area - pos;
         if (room < MIN_ROOM) begin
           skip_block("tail");
           continue;
@@ -450,6 +495,7 @@ package lroc_evb_model_pkg;
         endcase
         if (len == 0 && peek(0, 2) != 2'b00) return;
         if (len > bits.size()) return;
+        check_start(blk, pos, peek(0, 2) == 2'b11);
 
         casez (4'(peek(0, 4)))
           4'b11??: begin
@@ -462,6 +508,8 @@ package lroc_evb_model_pkg;
             r.hflags = take(6);
             r.tree = take(1);
             if (in_event) errs.push_back($sformatf("block %0d: header inside an event", blk));
+            if (is_tagged && r.pos != 0)
+              errs.push_back($sformatf("block %0d: tagged event starts at bit %0d", blk, r.pos));
             in_event = 1'b1;
             have_hit = 1'b0;
             window = r.window;
@@ -524,6 +572,13 @@ package lroc_evb_model_pkg;
         endcase
         r.end_block = blk;
         r.end_pos = pos;
+        if ((pos == 0 ? blk - 1 : blk) > r.block) n_crossing++;
+        if ((pos == 0 ? blk - 1 : blk) > r.block + 1) n_three++;
+        // a 64-bit first part over three areas, and a record of one part that
+        // leaves fewer than four bits in the next area
+        len = (blk - r.block) * area + pos - r.pos;
+        if (len > 64 && r.pos > area - 6) n_late_long++;
+        if (len <= 64 && blk == r.block + 1 && pos > area - MIN_ROOM) n_short_room++;
         recs.push_back(r);
       end
     endfunction

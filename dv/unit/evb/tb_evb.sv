@@ -37,6 +37,8 @@ module tb_evb #(
   logic [        `LROC_HITCAP_W-1:0] cfg_hit_cap;
   logic                              cfg_tree_format;
   logic [     `LROC_PACK_HOLD_W-1:0] cfg_pack_hold;
+  logic                              chip_tagged;
+  logic [       `LROC_CHIP_ID_W-1:0] chip_id;
   logic                              s_ev_valid;
   logic [           `LROC_EVD_W-1:0] s_ev_desc;
   logic                              s_ev_ready;
@@ -65,6 +67,8 @@ module tb_evb #(
       .cfg_hit_cap    (cfg_hit_cap),
       .cfg_tree_format(cfg_tree_format),
       .cfg_pack_hold  (cfg_pack_hold),
+      .chip_tagged    (chip_tagged),
+      .chip_id        (chip_id),
       .s_ev_valid     (s_ev_valid),
       .s_ev_desc      (s_ev_desc),
       .s_ev_ready     (s_ev_ready),
@@ -467,7 +471,7 @@ module tb_evb #(
                          ev.id, seen.block, seen.pos, why, rec_str(seen), rec_str(want)));
         if (seen.tflags[TF_TRUNC]) n_trunc_trailers++;
         ev.trl_last_block = seen.end_pos == 0 ? seen.end_block - 1 : seen.end_block;
-        ev.trl_end_pos = seen.end_pos == 0 ? BLOCK_BITS : seen.end_pos;
+        ev.trl_end_pos = seen.end_pos == 0 ? dec.area : seen.end_pos;
         ev.trl_seen = 1'b1;
         sb_in_event = 1'b0;
         sb_idx = 0;
@@ -536,7 +540,7 @@ module tb_evb #(
       if (seen.kind == REC_TRAILER) begin
         if (seen.tflags[TF_TRUNC]) n_trunc_trailers++;
         ev.trl_last_block = seen.end_pos == 0 ? seen.end_block - 1 : seen.end_block;
-        ev.trl_end_pos = seen.end_pos == 0 ? BLOCK_BITS : seen.end_pos;
+        ev.trl_end_pos = seen.end_pos == 0 ? dec.area : seen.end_pos;
         ev.trl_seen = 1'b1;
         sb_in_event = 1'b0;
         sb_idx = 0;
@@ -873,6 +877,11 @@ module tb_evb #(
     join_none
 
     dec = new();
+    // a tagged chip takes a chip ID of its own on every seed, 15 included
+    chip_tagged = $test$plusargs("tagged");
+    chip_id = chip_tagged ? 4'($urandom_range(0, 15)) : 4'd0;
+    dec.set_tagged(chip_tagged, chip_id);
+    if (chip_tagged) $display("tagged blocks, chip ID %0d", chip_id);
     next_id = 0;
     next_tag = 6'($urandom);
     next_evcnt = $urandom;
@@ -959,6 +968,7 @@ module tb_evb #(
       "tree_cap":       test_tree_cap();
       "tree_mreset":    test_tree_mreset();
       "tree_col_empty": test_tree_col_empty();
+      "tagged":         test_tagged();
       default:          fail({"unknown test ", test_name});
     endcase
     finish_test();

@@ -708,3 +708,89 @@
     gap_pct = 0;
     ready_pct = 100;
   endtask
+
+  // ---------------------------------------------------------------------------
+  // Tagged blocks
+  // ---------------------------------------------------------------------------
+  // Every event opens a block, so an event queued behind another starts at bit
+  // 0 of the block after the one that holds the other's trailer, and that
+  // block leaves at once whatever PACK_HOLD is. The decoder checks the chip ID
+  // and START of every block and the records over 59-bit areas.
+  task automatic test_tagged();
+    evb_event evq[$];
+    evb_event a;
+    int waited;
+    hand(chip_tagged, "stimulus: the test runs on a tagged chip");
+    set_hold = 255;
+    for (int format = 0; format < 2; format++) begin
+      set_tree = format[0];
+      crossings(2);
+      evq.delete();
+      for (int k = 0; k < 16; k++) begin
+        evb_event ev = new_event(k % 4);
+        if (k % 4 == 1) ev.fill_column($urandom_range(0, n_col - 1), $urandom_range(1, 6));
+        // full rows, which give tree records over 64 bits
+        if (k % 4 == 2)
+          for (int r = 0; r < 6; r++)
+            for (int rc = 0; rc < 4; rc++) ev.add_hit(k % n_col, 10 + 3 * r, rc, 4'b1111);
+        if (k % 4 == 3)
+          for (int c = 0; c < n_col; c++) if ($urandom_range(0, 2) == 0) ev.fill_column(c, 3);
+        queue_event(ev);
+        evq.push_back(ev);
+      end
+      settle();
+      foreach (evq[k]) begin
+        hand(evq[k].tree == format[0], $sformatf("event %0d taken in the other format",
+                                                 evq[k].id));
+        if (k > 0)
+          hand(evq[k].hdr_pos == 0 && evq[k].hdr_block == evq[k-1].trl_last_block + 1,
+               $sformatf("event %0d header at block %0d bit %0d, previous trailer in block %0d",
+                         evq[k].id, evq[k].hdr_block, evq[k].hdr_pos, evq[k-1].trl_last_block));
+      end
+    end
+    set_tree = 1'b0;
+
+    // alone: the trailer's block is not held
+    for (int k = 0; k < 4; k++) begin
+      a = new_event();
+      for (int j = 0; j <= k; j++) a.add_hit(0, 5 + j, 1, 4'b0011);
+      queue_event(a);
+      wait_done(a);
+      wait_trailer(a, 20);
+      waited = dec.block_cycle[a.trl_last_block] - a.done_cycle;
+      hand(waited <= PHASES, $sformatf("trailer block sent %0d cycles after the trailer", waited));
+      settle();
+    end
+
+    // Tree records of every length, until a first part of 64 bits has started
+    // in the last bits of an area, and a record of one part has left fewer
+    // than four bits in the next area.
+    set_tree = 1'b1;
+    crossings(2);
+    for (int k = 0; k < 600 && (dec.n_late_long == 0 || dec.n_short_room == 0); k++) begin
+      evb_event ev = new_event();
+      int col = $urandom_range(0, n_col - 1);
+      for (int r = 0; r < 8; r++) begin
+        int fired = $urandom_range(1, 16);
+        for (int rc = 0; rc < 4 && fired > 0; rc++) begin
+          bit [3:0] hmap = fired >= 4 ? 4'hF : 4'((1 << fired) - 1) << $urandom_range(0, 4 - fired);
+          ev.add_hit(col, 2 * r, rc, hmap);
+          fired -= $countones(hmap);
+        end
+      end
+      queue_event(ev);
+      if (k % 8 == 7) settle();
+    end
+    settle();
+    set_tree = 1'b0;
+
+    hand(dec.n_starts == next_id, $sformatf("%0d blocks with START for %0d events", dec.n_starts,
+                                            next_id));
+    hand(dec.n_crossing > 20 && dec.n_three > 0 && dec.n_late_long > 0 && dec.n_short_room > 0,
+         $sformatf("stimulus: %0d records over two areas, %0d over three, %0d parts over three, %0d leaving under four bits",
+                   dec.n_crossing, dec.n_three, dec.n_late_long, dec.n_short_room));
+    $display("tagged: %0d blocks, %0d events, %0d records over two areas, %0d over three",
+             dec.n_blocks, next_id, dec.n_crossing, dec.n_three);
+    $display("tagged: %0d first parts over three areas, %0d records leaving under four bits",
+             dec.n_late_long, dec.n_short_room);
+  endtask

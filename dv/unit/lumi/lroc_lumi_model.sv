@@ -54,19 +54,23 @@ package lroc_lumi_model_pkg;
   // ---------------------------------------------------------------------------
   // Block helpers
   // ---------------------------------------------------------------------------
-  function automatic bit [63:0] header_block(int number, int orbits, int n_bins, bit [7:0] flags);
+  // the chip ID in bits 7:4 of a header and 55:52 of a data block
+  function automatic bit [63:0] header_block(int number, int orbits, int n_bins, bit [7:0] flags,
+                                             bit [3:0] chip_id);
     bit [63:0] b = '0;
     b[63:56] = BT_HEADER;
     b[55:40] = 16'(number);
     b[39:20] = orbits > ORBITS_MAX ? 20'(ORBITS_MAX) : 20'(orbits);
     b[19:8] = 12'(n_bins);
-    b[7:0] = flags;
+    b[7:4] = chip_id;
+    b[3:0] = flags[3:0];
     return b;
   endfunction
 
-  function automatic bit [63:0] data_block(int word, int even, int odd);
+  function automatic bit [63:0] data_block(int word, int even, int odd, bit [3:0] chip_id);
     bit [63:0] b = '0;
     b[63:56] = BT_DATA;
+    b[55:52] = chip_id;
     b[50:40] = 11'(word);
     b[37:19] = 19'(even);
     b[18:0] = 19'(odd);
@@ -75,10 +79,11 @@ package lroc_lumi_model_pkg;
 
   function automatic string block_str(bit [63:0] b);
     if (b[63:56] == BT_HEADER)
-      return $sformatf("header nibble %0d orbits %0d bins %0d flags %b", b[55:40], b[39:20],
-                       b[19:8], b[7:0]);
+      return $sformatf("header nibble %0d orbits %0d bins %0d chip %0d flags %b", b[55:40],
+                       b[39:20], b[19:8], b[7:4], b[3:0]);
     if (b[63:56] == BT_DATA)
-      return $sformatf("data word %0d bins %0d %0d", b[50:40], b[37:19], b[18:0]);
+      return $sformatf("data chip %0d word %0d bins %0d %0d", b[55:52], b[50:40], b[37:19],
+                       b[18:0]);
     return $sformatf("block of type %h: %h", b[63:56], b);
   endfunction
 
@@ -89,8 +94,10 @@ package lroc_lumi_model_pkg;
       if (seen[55:40] != want[55:40]) return "nibble number";
       if (seen[39:20] != want[39:20]) return "orbits integrated";
       if (seen[19:8] != want[19:8]) return "number of bins";
-      if (seen[7:0] != want[7:0]) return "flags";
+      if (seen[7:4] != want[7:4]) return "chip ID";
+      if (seen[3:0] != want[3:0]) return "flags";
     end else begin
+      if (seen[55:52] != want[55:52]) return "chip ID";
       if (seen[50:40] != want[50:40]) return "word index";
       if (seen[37:19] != want[37:19]) return "even bin";
       if (seen[18:0] != want[18:0]) return "odd bin";
@@ -110,6 +117,7 @@ package lroc_lumi_model_pkg;
     // configuration seen
     bit        enable;
     int        k;
+    bit  [3:0] chip_id;
 
     // accumulation
     int        n_valid;
@@ -266,11 +274,11 @@ package lroc_lumi_model_pkg;
       sent.push_back(n);
       b.nibble = number;
       b.word = -1;
-      b.data = header_block(number, orbits, n_bins, flags);
+      b.data = header_block(number, orbits, n_bins, flags, chip_id);
       exp_q.push_back(b);
       for (int w = 0; w < words; w++) begin
         b.word = w;
-        b.data = data_block(w, acc[2*w], acc[2*w+1]);
+        b.data = data_block(w, acc[2*w], acc[2*w+1], chip_id);
         exp_q.push_back(b);
       end
       next_number = (number + 1) & 16'hFFFF;

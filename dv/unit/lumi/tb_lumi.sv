@@ -45,6 +45,7 @@ module tb_lumi;
   // Device under test
   // ---------------------------------------------------------------------------
   logic                           rst_per;
+  logic [    `LROC_CHIP_ID_W-1:0] chip_id;
   logic                           cfg_enable;
   logic [     `LROC_LUMI_K_W-1:0] cfg_k;
   logic                           s_cnt_valid;
@@ -62,6 +63,7 @@ module tb_lumi;
   lroc_lumi u_dut (
       .clk_per     (clk_per),
       .rst_per     (rst_per),
+      .chip_id     (chip_id),
       .cfg_enable  (cfg_enable),
       .cfg_k       (cfg_k),
       .s_cnt_valid (s_cnt_valid),
@@ -666,6 +668,10 @@ module tb_lumi;
     join_none
 
     model = new();
+    // every seed takes its own chip ID, 15 included
+    chip_id = 4'($urandom_range(0, 15));
+    model.chip_id = chip_id;
+    $display("chip ID %0d", chip_id);
     set_enable = 1'b0;
     set_k = 4;
     orbit_len = 32;

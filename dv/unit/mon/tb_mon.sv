@@ -39,6 +39,11 @@ module tb_mon;
   // status bits
   localparam int ST_DESYNC = 2;
   localparam int ST_STAMPS = 3;
+  localparam int ST_MERGE_LOCKED = 6;
+
+  // chip ID of the service blocks, bits 3:0 of a monitoring block and 31:28
+  // of a register block
+  localparam bit [3:0] CHIP_ID = 4'd9;
 
   logic clk_per;
 
@@ -108,6 +113,9 @@ module tb_mon;
   logic                              s_lumi_valid;
   logic [         `LROC_BLOCK_W-1:0] s_lumi_block;
   logic                              s_lumi_ready;
+  logic                              merge_locked;
+  logic [           `LROC_CNT_W-1:0] merge_counts     [5];
+  logic                              cnt_clear;
 
   lroc_mon #(
       .N_COL(N_COL)
@@ -121,7 +129,7 @@ module tb_mon;
       .bad_frame         (bad_frame),
       .locked            (locked),
       .tags_checked      (1'b0),
-      .chip_id           (4'd0),
+      .chip_id           (CHIP_ID),
       .trig_busy         (trig_busy),
       .trig_lost         (trig_lost),
       .tag_err           (tag_err),
@@ -158,6 +166,13 @@ module tb_mon;
       .lumi_ext          (lumi_ext),
       .lumi_status       (lumi_status),
       .lumi_nibble       (lumi_nibble),
+      .merge_locked      (merge_locked),
+      .cnt_mrg_hdr       (merge_counts[0]),
+      .cnt_mrg_type      (merge_counts[1]),
+      .cnt_mrg_own       (merge_counts[2]),
+      .cnt_mrg_lock      (merge_counts[3]),
+      .cnt_mrg_full      (merge_counts[4]),
+      .cnt_clear         (cnt_clear),
       .bcnt              (bcnt),
       .bc_err            (bc_err),
       .desync            (desync),
@@ -197,6 +212,11 @@ module tb_mon;
   bit    rd_pending;
   int    rd_addr;
   bit    clear_pending;
+  // merging counters and lock
+  int    n_clear;
+  bit    lock_check;
+  bit    mon_watch;
+  int    n_watched;
   bit    bcr_pending;
   bit    latency_pending;
   bit    inject_pending;
@@ -386,6 +406,15 @@ module tb_mon;
   // both wait, and every source keeps its order.
   function automatic void service_edge();
     int kind;
+    if (mon_watch && svc_hs && svc_seen[63:56] == `LROC_BT_MONITOR) begin
+      check(svc_seen[3:0] == CHIP_ID, $sformatf(
+            "monitoring block with chip ID %0d, expected %0d", svc_seen[3:0], CHIP_ID));
+      check(!(svc_seen[27:20] inside {[`LROC_REG_CNT_MRG_HDR:`LROC_REG_CNT_MRG_FULL]}), $sformatf(
+            "merging counter 0x%02h in the monitoring rotation", svc_seen[27:20]));
+      check(!lock_check || (svc_seen[40+ST_MERGE_LOCKED] == merge_locked),
+            "monitoring block status without the merging lock");
+      n_watched++;
+    end
     if (order_on) begin
       if (svc_hs) order_kinds.push_back(svc_seen[63:56]);
       if (rb_hs) order_rb = 1'b0;
@@ -402,6 +431,8 @@ module tb_mon;
         `LROC_BT_REGISTER: begin
           check(svc_seen[47:32] == 16'(rb_seen), $sformatf(
                 "register block %0d, expected %0d", svc_seen[47:32], rb_seen));
+          check(svc_seen[31:28] == CHIP_ID, $sformatf(
+                "register block with chip ID %0d, expected %0d", svc_seen[31:28], CHIP_ID));
           rb_seen++;
         end
         `LROC_BT_LUMI_DATA: begin
@@ -413,6 +444,8 @@ module tb_mon;
         end
         `LROC_BT_MONITOR: begin
           check(last_kind != `LROC_BT_MONITOR, "two monitoring blocks while luminosity waited");
+          check(svc_seen[3:0] == CHIP_ID, $sformatf(
+                "monitoring block with chip ID %0d, expected %0d", svc_seen[3:0], CHIP_ID));
           n_mon++;
           last_kind = kind;
         end
@@ -705,6 +738,58 @@ module tb_mon;
     $display("service_reset: %0d blocks after the second reset", order_kinds.size());
   endtask
 
+  // The merging counters and lock come from the merging unit. They are read
+  // at 0x38 to 0x3C and in STATUS bit 6, and a CNT_CLEAR write gives the unit
+  // one clear pulse.
+  always @(posedge clk_per) if (cnt_clear) n_clear++;
+
+  task automatic test_merge();
+    int value;
+    int clears;
+    reset_dut();
+    quiet();
+    for (int round = 0; round < 8; round++) begin
+      merge_locked = round[0];
+      foreach (merge_counts[k]) merge_counts[k] = 16'($urandom());
+      if (round == 7) foreach (merge_counts[k]) merge_counts[k] = 16'hFFFF;
+      crossings(1);
+      read_reg(`LROC_REG_STATUS, value);
+      check(value[ST_MERGE_LOCKED] == merge_locked, $sformatf(
+            "STATUS bit 6 reads %0d, merging lock %0d", value[ST_MERGE_LOCKED], merge_locked));
+      for (int k = 0; k < 5; k++) begin
+        read_reg(`LROC_REG_CNT_MRG_HDR + k, value);
+        check(value == merge_counts[k], $sformatf("merging counter 0x%02h reads 0x%04h, expected 0x%04h",
+              `LROC_REG_CNT_MRG_HDR + k, value, merge_counts[k]));
+      end
+      read_reg(`LROC_REG_CNT_MRG_FULL + 1, value);
+      check(value == 0, $sformatf("address 0x3D reads 0x%04h", value));
+    end
+
+    // one clear pulse per CNT_CLEAR write, none for reads
+    clears = n_clear;
+    read_reg(`LROC_REG_CNT_CLEAR, value);
+    check(n_clear == clears, "clear pulse on a read");
+    clear_pending = 1'b1;
+    crossings(2);
+    check(n_clear == clears + 1, $sformatf("%0d clear pulses for one CNT_CLEAR write",
+                                           n_clear - clears));
+
+    // monitoring blocks never carry the merging counters, and their status
+    // has the lock
+    cfg_mon_interval = 16'd1;
+    mon_watch = 1'b1;
+    for (int round = 0; round < 4; round++) begin
+      merge_locked = round[0];
+      lock_check = 1'b0;
+      crossings(5);
+      lock_check = 1'b1;
+      crossings(100);
+    end
+    lock_check = 1'b0;
+    mon_watch = 1'b0;
+    check(n_watched > 300, $sformatf("only %0d monitoring blocks", n_watched));
+  endtask
+
   task automatic test_inject();
     reset_dut();
     injection(1'b1, 3, 4, 5);
@@ -734,6 +819,12 @@ module tb_mon;
     inject           = 1'b0;
     bad_frame        = 1'b0;
     locked           = 1'b1;
+    merge_locked     = 1'b0;
+    foreach (merge_counts[k]) merge_counts[k] = '0;
+    n_clear          = 0;
+    lock_check       = 1'b0;
+    mon_watch        = 1'b0;
+    n_watched        = 0;
     trig_busy        = 1'b0;
     trig_lost        = 1'b0;
     tag_err          = 1'b0;
@@ -800,6 +891,7 @@ module tb_mon;
       "inject":        test_inject();
       "service":       test_service();
       "service_reset": test_service_reset();
+      "merge":         test_merge();
       default:         fail({"unknown test ", test_name});
     endcase
 

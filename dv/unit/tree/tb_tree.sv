@@ -67,6 +67,8 @@ module tb_tree;
       .rst_per       (rst_per),
       .bx_phase      (bx_phase),
       .cfg_pack_hold (cfg_pack_hold),
+      .chip_tagged   (1'b0),
+      .chip_id       (4'd0),
       .s_item_valid  (pack_item_valid),
       .s_item_data   (pack_item_data),
       .s_item_ready  (pack_item_ready),
