@@ -21,7 +21,9 @@ lroc_mon        1           clk_per   counters, bunch counter, reference stamp, 
 lroc_evb        1           clk_per   header, column merge, row delta, hit cap, trailer, packing
 lroc_evb_tree   1           clk_per   row accumulators and tree-record encoder of the tree format
 lroc_stripe     1           clk_per   round-robin distribution of data blocks to the lanes
-lroc_lane       4           clk_per   block FIFO, service share, idle, scrambler, gearbox
+lroc_lane       4           clk_per   block FIFO, block choice, service share, idle, scrambler, gearbox
+lroc_merge      1           clk_per   gearbox, block lock, descrambler, classification, forwarding
+                                      queue, break blocks, counters
 lroc_lumi_sum   1           clk_per   matrix hit count, delayed bunch count and marks for lroc_lumi
 lroc_lumi       1           clk_per   luminosity banks, nibbles, swap and extension, luminosity
                                       blocks
@@ -197,12 +199,21 @@ third source (section 3.10). ``LUMI_CTRL`` (0x14) is the 19th voted register of 
 ``lroc_mon`` answers reads of ``CNT_LUMI_EXT`` (0x2C), ``LUMI_STATUS`` (0x35) and ``LUMI_NIBBLE``
 (0x36), since every address above 0x1F is forwarded to it.
 
-The chip ID is the 20th voted register (``u_chip_id``, 4 bits). ``chip_id_i`` reaches it through a
-two-flop synchronizer in ``lroc_top``. The register has no reset value: it is written from the
-synchronizer in every cycle of ``rst_per`` and keeps the value of the last one. Its corrections are
-counted with those of the other voted registers. ``lroc_cfg`` answers reads of ``CHIP_ID`` (0x37)
-itself, and the voted value goes to the decoder's address compare and to the register blocks, which
-carry it in bits 31:28.
+The chip ID and the tagged strap are the 20th voted register (``u_chip_id``, 5 bits, the strap in
+bit 4). ``chip_id_i`` and ``tagged_i`` reach it through one two-flop synchronizer in ``lroc_top``.
+The register has no reset value: it is written from the synchronizer in every cycle of ``rst_per``
+and keeps the value of the last one. Its corrections are counted with those of the other voted
+registers. ``lroc_cfg`` answers reads of ``CHIP_ID`` (0x37) itself. The voted chip ID goes to the
+decoder's address compare, to ``lroc_merge`` and to every block that carries it (section 3.13), and
+the tagged bit to the packer (section 3.11).
+
+``MERGE`` (0x15) is the 21st voted register (``u_merge``, 1 bit), written like 0x01 to 0x14 and
+not a line register. ``lroc_cfg`` gives ``lroc_merge`` its ``FORWARD`` bit ANDed with the tagged
+bit, so forwarding stays off on an untagged chip. ``lroc_merge`` holds the five merging counters
+and clears them on a periphery reset and on ``cnt_clear``, the one-cycle pulse of a ``CNT_CLEAR``
+write from ``lroc_mon``. ``lroc_mon`` reads them at 0x38 to 0x3C and the lock in ``STATUS`` bit 6,
+through its read multiplexer and not through ``lroc_mon_cnt``, so they stay out of the monitoring
+rotation. The monitoring blocks' status field carries the lock like every other status bit.
 
 3.6 Builder items
 -----------------
@@ -341,6 +352,7 @@ are listed below.
 ================== ===== =========================================================================
 Port               Dir   Function
 ================== ===== =========================================================================
+``chip_id``        in    Voted chip ID, written into every luminosity block (section 3.13)
 ``cfg_enable``     in    ``LUMI_CTRL`` bit 0, straight from the voted register
 ``cfg_k``          in    ``LUMI_CTRL`` bits 7:4, straight from the voted register
 ``s_cnt_valid``    in    One cycle per crossing outside periphery reset, at a fixed phase
@@ -515,6 +527,86 @@ leaves lane 0 in ``R + 33``. This is the bound with luminosity blocks always wai
 length, and also with monitoring blocks due in every crossing as in release 1.1. The tests
 ``svc_latency_*`` drive ``lroc_mon_svc`` and lane 0 with reads 17 to 20 crossings apart and measure
 this worst case against the 40 crossings of the interface.
+
+3.11 Tagged blocks
+------------------
+
+On a tagged chip ``lroc_evb_pack`` places records into the top 59 bits of its part register and
+writes each block as the chip ID, ``START`` and those 59 bits. On an untagged chip it packs over all
+64 bits exactly as in release 1.3. The rules that differ are listed below.
+
+========================== ================================ ==========================================
+Rule                       Untagged                         Tagged
+========================== ================================ ==========================================
+Record area                Payload bits 63:0                Payload bits 58:0
+Last bit a record starts   60                               55
+Block of a trailer         Waits ``PACK_HOLD`` for a header Written at once, the rest padded with zeros
+Chip ID                    --                               Bits 63:60, the voted chip ID
+``START``                  --                               Bit 59, set on the block that opens with
+                                                            the header
+========================== ================================ ==========================================
+
+Every event therefore starts at bit 0 of a block, and its header, 45 bits long, never leaves its
+first block. ``hdr_open`` compares a header's end with the end of the area, so the tree unit's row
+ends on empty columns work on 59-bit areas unchanged.
+
+A part of 63 or 64 bits that starts at bit 54 or 55 of an area fills the next area as well, and the
+block queue takes one block per cycle. The packer writes the first block as the part is placed,
+keeps up to 60 bits in the part register and sets ``flush_reg``. The flag also follows a trailer
+that ran into a second block, and a record without continuation that left fewer than four bits in
+the next area. While it is set the packer places no record, and in the first cycle in which the
+block queue has room it writes the part, keeps the bits beyond the area and clears the flag. Each
+such part costs one cycle. ``ev_done`` still follows the placement of the trailer.
+
+``lroc_evb_chk`` asserts the chip ID and ``START`` of every tagged block, a header at bit 0 and no
+record placed while the flag is set. ``tb_evb`` decodes the 59-bit areas in its own stream decoder
+and runs the random tests and ``tagged`` on a tagged chip.
+
+3.12 Lane 0 block choice
+------------------------
+
+``lroc_lane`` has a third input, ``s_fwd_*``, which carries a 66-bit block with its own sync header
+in bits 65:64. Only lane 0 connects it, to ``lroc_merge``, and lanes 1 to 3 tie it off. At its pick
+in phase 7 a lane takes the first block of the table below that waits.
+
+===== ========== ============================================ ============ =================
+Order Block      Condition                                    Sync header  Share history
+===== ========== ============================================ ============ =================
+1     Service    None of the seven previous blocks a service  10           1
+                 block
+2     Forwarded  Head of the forwarding queue                 Its own      0
+3     Data       Head of the lane's block FIFO                01           0
+4     Idle       Always                                       10           0
+===== ========== ============================================ ============ =================
+
+``s_fwd_ready`` is high for one cycle, at the pick that takes the block. The forwarded payload passes
+the lane's scrambler like any other, since ``lroc_merge`` descrambles a block before it queues it.
+``lroc_stripe`` deals only own data blocks, so a forwarded block does not move the stripe. Lane 0 is
+always on, so a write to ``LANES`` leaves forwarding as it is.
+
+``lroc_lane_chk`` asserts the order at every pick, the handshake of the forwarded input and its sync
+header in the frame, and counts each choice as a cover point. The tests ``svc_forward`` and
+``svc_forward_idle`` run lane 0 with service, forwarded and data or no data blocks, decode the lane
+stream and check every block against the choice that the table gives for the blocks that waited at
+its pick.
+
+3.13 Chip ID in the service blocks
+----------------------------------
+
+Every service block carries the voted chip ID, tagged or not. The fields and the units that write
+them are listed below.
+
+=============== ======== ============================================================
+Block           Bits     Written by
+=============== ======== ============================================================
+Register        31:28    ``lroc_mon_svc``, when the block is loaded
+Monitoring      3:0      ``lroc_mon_svc``, when the block is loaded
+Lumi header     7:4      ``lroc_lumi_read``, latched with the header at the readout's start
+Lumi data       55:52    ``lroc_lumi_read``, as the word enters its block FIFO
+=============== ======== ============================================================
+
+The chip ID changes only in a periphery reset, which empties every queue of service blocks, so no
+block carries an earlier ID. The luminosity proofs take the chip ID as constant for the same reason.
 
 4 Protocol models
 =================
