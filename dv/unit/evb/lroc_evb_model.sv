@@ -343,8 +343,8 @@ package lroc_evb_model_pkg;
   // Stream decoder, interface sections 6.1 to 6.4
   // ---------------------------------------------------------------------------
   // Blocks arrive whole, so every bit of the block of the front bit is present.
-  // A tagged block (interface section 6.5) carries the chip ID in bits 63:60
-  // and START in bit 59, and its records fill bits 58:0.
+  // A tagged block carries the chip ID in bits 63:60 and START in bit 59, and
+  // its records fill bits 58:0.
   class evb_decoder;
     bit    bits    [$];
     int    blk;
