@@ -199,10 +199,11 @@ third source (section 3.10). ``LUMI_CTRL`` (0x14) is the 19th voted register of 
 ``lroc_mon`` answers reads of ``CNT_LUMI_EXT`` (0x2C), ``LUMI_STATUS`` (0x35) and ``LUMI_NIBBLE``
 (0x36), since every address above 0x1F is forwarded to it.
 
-The chip ID and the tagged strap are the 20th voted register (``u_chip_id``, 5 bits, the strap in
-bit 4). ``chip_id_i`` and ``tagged_i`` reach it through one two-flop synchronizer in ``lroc_top``.
-The register has no reset value: it is written from the synchronizer in every cycle of ``rst_per``
-and keeps the value of the last one. Its corrections are counted with those of the other voted
+The chip ID and the tagged strap are the 20th voted register, held in ``u_chip_id`` (4 bits) and
+``u_tagged`` (1 bit, ``CHIP_ID`` bit 4), whose corrections count as those of one register.
+``chip_id_i`` and ``tagged_i`` reach it through one two-flop synchronizer in ``lroc_top``. The
+register has no reset value: it is written from the synchronizer in every cycle of ``rst_per`` and
+keeps the value of the last one. Its corrections are counted with those of the other voted
 registers. ``lroc_cfg`` answers reads of ``CHIP_ID`` (0x37) itself. The voted chip ID goes to the
 decoder's address compare, to ``lroc_merge`` and to every block that carries it (section 3.13), and
 the tagged bit to the packer (section 3.11).

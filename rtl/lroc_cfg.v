@@ -335,7 +335,7 @@ module lroc_cfg #(
   // k in bits 4:1, enable in bit 0
   lroc_tmr #(
       .WIDTH      (`LROC_LUMI_K_W + 1),
-      .RESET_VALUE({STRAP_W{1'b0}})
+      .RESET_VALUE(5'd0)
   ) u_lumi_ctrl (
       .clk      (clk_per),
       .rst      (rst_per),
@@ -345,21 +345,41 @@ module lroc_cfg #(
       .corrected(corrected[18])
   );
 
-  // The chip ID and the tagged strap above it have no reset value. They are
-  // written from the synchronized strap pins in every cycle of a periphery
-  // reset and keep the value of the last one, so a pin change after the reset
-  // has no effect.
+  // The chip ID and the tagged strap have no reset value. They are written
+  // from the synchronized strap pins in every cycle of a periphery reset and
+  // keep the value of the last one, so a pin change after the reset has no
+  // effect. The strap is voted bit by bit like the ID, and its corrections
+  // count with the ID's.
+  wire chip_id_corrected;
+  wire tagged_corrected;
+  wire tagged_q;
+
   lroc_tmr #(
-      .WIDTH      (STRAP_W),
-      .RESET_VALUE({STRAP_W{1'b0}})
+      .WIDTH      (`LROC_CHIP_ID_W),
+      .RESET_VALUE(4'd0)
   ) u_chip_id (
       .clk      (clk_per),
       .rst      (1'b0),
       .wr_en    (rst_per),
-      .wr_data  ({tagged_pin, chip_id_pins}),
-      .q        (strap_q),
-      .corrected(corrected[19])
+      .wr_data  (chip_id_pins),
+      .q        (chip_id_q),
+      .corrected(chip_id_corrected)
   );
+
+  lroc_tmr #(
+      .WIDTH      (1),
+      .RESET_VALUE(1'b0)
+  ) u_tagged (
+      .clk      (clk_per),
+      .rst      (1'b0),
+      .wr_en    (rst_per),
+      .wr_data  (tagged_pin),
+      .q        (tagged_q),
+      .corrected(tagged_corrected)
+  );
+
+  assign corrected[19] = chip_id_corrected | tagged_corrected;
+  assign strap_q = {tagged_q, chip_id_q};
 
   lroc_tmr #(
       .WIDTH      (1),
@@ -400,11 +420,10 @@ module lroc_cfg #(
   assign cfg_mon_interval = mon_interval_q;
   assign cfg_dsy_interval = dsy_interval_q;
   assign cfg_lumi_enable = lumi_ctrl_q[0];
-  assign chip_id_q = strap_q[`LROC_CHIP_ID_W-1:0];
   assign chip_id = chip_id_q;
-  assign chip_tagged = strap_q[`LROC_CHIP_TAGGED];
+  assign chip_tagged = tagged_q;
   // forwarding acts only on a tagged chip
-  assign cfg_forward = merge_q & strap_q[`LROC_CHIP_TAGGED];
+  assign cfg_forward = merge_q & tagged_q;
   assign cfg_lumi_k       = (lumi_ctrl_q[`LROC_LUMI_K_W:1] < `LROC_LUMI_K_MIN) ? `LROC_LUMI_K_MIN :
                             lumi_ctrl_q[`LROC_LUMI_K_W:1];
 
