@@ -157,7 +157,7 @@
 // -----------------------------------------------------------------------------
 // Command frames
 // -----------------------------------------------------------------------------
-`define LROC_FRAME_W          16
+`define LROC_CMD_FRAME_W      16
 `define LROC_CMD_W            4
 `define LROC_FR_CODE          15:12
 `define LROC_FR_PAYLOAD       11:2
@@ -309,7 +309,7 @@
 `define LROC_SCR_SEED         58'h3FF_FFFF_FFFF_FFFF
 `define LROC_SVC_WINDOW       8
 `define LROC_SYNC_W           2
-`define LROC_BLKFRAME_W       66
+`define LROC_FRAME_W          66
 
 // chip ID in the service blocks
 `define LROC_RB_ID            31:28
