@@ -373,7 +373,7 @@
 `define LROC_LH_NIBBLE        55:40
 `define LROC_LH_ORBITS        39:20
 `define LROC_LH_BINS          19:8
-`define LROC_LH_FLAGS         7:0
+`define LROC_LH_FLAGS         3:0
 `define LROC_LH_NIBBLE_W      16
 `define LROC_LH_ORBITS_W      20
 `define LROC_LH_BINS_W        12
