@@ -1385,6 +1385,13 @@ Bits    Field              Value
 Clearing ``FORWARD`` stops new blocks from entering the queue, and blocks already in it are sent. A
 break block not yet queued is discarded with its gap.
 
+A slip of the deserializer or a restart of the neighbor is seen only at the first invalid header
+after it. The block that the cut falls in still has a valid header, and the blocks that follow at the
+new alignment show valid headers by chance, each with a probability of one half, so on average about
+two blocks with corrupted payloads are forwarded before the gap begins. Every such block comes before
+the gap's break block, so a receiver that discards the partial event at the break discards them with
+it. A corrupted block that reads as a service block of the neighbor is not discarded this way.
+
 12.6 Receiving a shared link
 ----------------------------
 

@@ -33,6 +33,7 @@ module lroc_lane (
   // The next block is chosen late in the crossing so that a block queued by
   // phase 6 still leaves in the next lane word.
   localparam [`LROC_PHASE_W-1:0] PHASE_PICK = 4'd7;
+  localparam [`LROC_PHASE_W-1:0] PHASE_PRE_PICK = PHASE_PICK - 4'd1;
   localparam [`LROC_PHASE_W-1:0] PHASE_LOAD = 4'd8;
   localparam [FILL_W-1:0] WORD_BITS = `LROC_LANE_W;
   localparam [FILL_W-1:0] FRAME_BITS = FRAME_W;
@@ -80,6 +81,8 @@ module lroc_lane (
   reg  [       HIST_W-1:0] hist_reg;
   reg  [       FILL_W-1:0] fill_reg;
 
+  reg                      pick_reg;
+  wire                     pick_next;
   wire                     pick;
   wire                     take_svc;
   wire                     take_fwd;
@@ -90,7 +93,7 @@ module lroc_lane (
   // A held service block goes when the share allows, then a forwarded block,
   // then an own data block. A forwarded block keeps its own sync header and
   // counts as neither service nor data block.
-  assign pick         = (bx_phase == PHASE_PICK) & (fill_reg < WORD_BITS) & ~lane_clear;
+  assign pick         = pick_reg & ~lane_clear;
   assign take_svc     = pick & s_svc_valid & (hist_reg == {HIST_W{1'b0}});
   assign take_fwd     = pick & ~take_svc & s_fwd_valid;
   assign take_data    = pick & ~take_svc & ~take_fwd & fifo_m_valid;
@@ -181,6 +184,16 @@ module lroc_lane (
         frame_reg <= {sync, scrambled};
       end
     end
+  end
+
+  // The pick is decided a cycle ahead, from the fill that phase 7 will see, so
+  // that only the block choice lies between it and the scrambler. A cleared
+  // lane has no fill.
+  assign pick_next = (bx_phase == PHASE_PRE_PICK) & (lane_clear | (fill_next < WORD_BITS));
+
+  always @(posedge clk_per) begin
+    if (rst_per) pick_reg <= 1'b0;
+    else pick_reg <= pick_next;
   end
 
   // the word changes only at the crossing edge, also when the lane is switched off
