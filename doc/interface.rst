@@ -1388,9 +1388,13 @@ break block not yet queued is discarded with its gap.
 A slip of the deserializer or a restart of the neighbor is seen only at the first invalid header
 after it. The block that the cut falls in still has a valid header, and the blocks that follow at the
 new alignment show valid headers by chance, each with a probability of one half, so on average about
-two blocks with corrupted payloads are forwarded before the gap begins. Every such block comes before
-the gap's break block, so a receiver that discards the partial event at the break discards them with
-it. A corrupted block that reads as a service block of the neighbor is not discarded this way.
+two blocks with corrupted payloads reach the classification before the first invalid header. Those
+that read as idle, unknown types or this chip's ID are dropped as any such block is, and the others
+are forwarded. A dropped one begins a gap, and the next forwarded one ends it, so a slip can give
+more than one break block. The first invalid header always begins a gap, so every corrupted block is
+followed by a break block before the neighbor's next block at the right alignment, and a receiver that
+discards the partial event at each break discards the corrupted data blocks with it. A corrupted
+block that reads as a service block of the neighbor is not discarded this way.
 
 12.6 Receiving a shared link
 ----------------------------
