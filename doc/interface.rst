@@ -1306,9 +1306,10 @@ The payload is descrambled by ``x^58 + x^39 + 1`` in stream order (section 7.2).
 self-synchronizing and needs no alignment.
 
 A block is qualified when it and the 63 blocks before it had valid headers at the current alignment.
-Only qualified blocks are forwarded, so an invalid header, a slip of the deserializer or a restart of
-the neighbor on a new alignment stops forwarding for at least 64 blocks, and a wrong alignment is
-qualified with a probability of ``2^-64``.
+Only qualified blocks are forwarded, so an invalid header stops forwarding for at least 64 blocks. A
+slip of the deserializer or a restart of the neighbor on a new alignment does so from the first
+invalid header that it causes (section 12.5), and a wrong alignment is qualified from a search with a
+probability of ``2^-64``.
 
 12.3 Classification
 -------------------
