@@ -22,6 +22,8 @@ module lroc_tb;
   logic                                   rst_bx_n;
   logic [                            3:0] cmd_i;
   logic [                            3:0] chip_id_i;
+  logic                                   tagged_i;
+  logic [                           31:0] merge_word;
   logic [                     PIXELS-1:0] disc_i;
   wire  [                     PIXELS-1:0] inj_o;
   wire  [      PIXELS*`LROC_TRIM_W-1:0] trim_o;
@@ -43,6 +45,8 @@ module lroc_tb;
       .rst_bx_n (rst_bx_n),
       .cmd_i    (cmd_i),
       .chip_id_i(chip_id_i),
+      .tagged_i (tagged_i),
+      .merge_i  (merge_word),
       .disc_i   (disc_i),
       .inj_o    (inj_o),
       .trim_o   (trim_o),
@@ -137,10 +141,11 @@ module lroc_tb;
     void'($value$plusargs("SEED=%d", seed));
     void'($value$plusargs("VERBOSE=%d", lroc_report::verbosity));
     void'($value$plusargs("STOP_ERRORS=%d", lroc_report::stop_at));
-    rst_per_n = 1'b0;
-    rst_bx_n  = 1'b0;
-    cmd_i     = 4'h0;
-    crossing  = -1;
+    rst_per_n  = 1'b0;
+    rst_bx_n   = 1'b0;
+    cmd_i      = 4'h0;
+    merge_word = 32'h0;
+    crossing   = -1;
     test      = lroc_tests::create(test_name);
     if (test == null) begin
       $display("TEST FAILED (unknown test %s)", test_name);
@@ -149,6 +154,7 @@ module lroc_tb;
     env       = new(N_COL, seed);
     test.env  = env;
     chip_id_i = 4'(env.chip_id_pins);
+    tagged_i  = env.tagged_pins;
     void'($value$plusargs("OFFSET=%d", env.ctrl.bit_offset));
     $display("test %s, seed %0d, %0d core columns, frame bit offset %0d", test_name, seed, N_COL,
              env.ctrl.bit_offset);
@@ -161,10 +167,15 @@ module lroc_tb;
       crossing++;
       env.begin_crossing(crossing);
       test.on_crossing(crossing);
-      cmd_i     <= env.cmd_bits;
-      rst_per_n <= env.rst_per_n;
-      rst_bx_n  <= env.rst_bx_n;
-      chip_id_i <= 4'(env.chip_id_pins);
+      cmd_i      <= env.cmd_bits;
+      rst_per_n  <= env.rst_per_n;
+      rst_bx_n   <= env.rst_bx_n;
+      chip_id_i  <= 4'(env.chip_id_pins);
+      tagged_i   <= env.tagged_pins;
+
+      // The only driver of the merging input: the word that the environment
+      // holds for this crossing, zero unless a test sets env.merge_word.
+      merge_word <= env.merge_word;
       if (env.short_per) fork short_pulse(1'b1); join_none
       if (env.short_bx) fork short_pulse(1'b0); join_none
 
@@ -485,7 +496,7 @@ module lroc_tb;
     case (address)
       `LROC_REG_INJ_DELAY: return {mask[15:12], mask[8:0]};
       `LROC_REG_LUMI_CTRL: return {mask[`LROC_LUMI_K], mask[`LROC_LUMI_EN]};
-      `LROC_REG_CHIP_ID:   return mask[3:0];
+      `LROC_REG_CHIP_ID:   return mask[4:0];
       default:             return mask;
     endcase
   endfunction
@@ -517,6 +528,7 @@ module lroc_tb;
       `LROC_REG_PIX_DATA:     `LROC_TB_FLIP_COPIES(u_pix_data)
       `LROC_REG_PIX_CMD:      `LROC_TB_FLIP_COPIES(u_pix_cmd)
       `LROC_REG_LUMI_CTRL:    `LROC_TB_FLIP_COPIES(u_lumi_ctrl)
+      `LROC_REG_MERGE:        `LROC_TB_FLIP_COPIES(u_merge)
       `LROC_REG_CHIP_ID:      `LROC_TB_FLIP_COPIES(u_chip_id)
       default: lroc_report::error($sformatf("no voted register at %h", upset.address));
     endcase

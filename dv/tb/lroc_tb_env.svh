@@ -31,14 +31,23 @@ class lroc_env;
   lroc_record_parser parser;
   lroc_scoreboard    sb;
 
+  // foreign blocks of lane 0 decoded per chip, fed from merge.foreign
+  lroc_tagged_rx     neighbors;
+  int                foreign_fed  = 0;
+
   // pins driven for the current crossing
   bit        [  3:0] cmd_bits;
+  bit        [ 31:0] merge_word   = 0;
   bit                rst_per_n;
   bit                rst_bx_n;
 
   // chip ID taken at the last periphery reset, and the one on the pins
   int                chip_id;
   int                chip_id_pins;
+
+  // tagged strap, taken like the chip ID (+TAGGED=1)
+  bit                tagged_format;
+  bit                tagged_pins;
 
   // Shared command line. A follower takes the command bits and sent frames
   // of each crossing from its leader, which steps first. On a shared line a
@@ -84,11 +93,14 @@ class lroc_env;
   bit        [ 65:0] lane_log[4][longint];
   bit                keep_lane_log    = 1'b0;
 
-  function new(int n_col, int unsigned seed, int chip_id = -1);
+  function new(int n_col, int unsigned seed, int chip_id = -1, int tagged_strap = -1);
     this.n_col = n_col;
     if (chip_id < 0 && !$value$plusargs("CHIP_ID=%d", chip_id)) chip_id = seed % 16;
+    if (tagged_strap < 0 && !$value$plusargs("TAGGED=%d", tagged_strap)) tagged_strap = 0;
     this.chip_id       = chip_id & 15;
     chip_id_pins       = this.chip_id;
+    tagged_format      = tagged_strap[0];
+    tagged_pins        = tagged_format;
     ctrl               = new(seed);
     ctrl.own_id        = this.chip_id;
     ctrl.quiet_until   = LROC_NEVER;
@@ -97,9 +109,13 @@ class lroc_env;
     model              = new(n_col);
     model.chip_id      = this.chip_id;
     model.chip_id_pins = this.chip_id;
+    model.tagged_format = tagged_format;
+    model.tagged_pins   = tagged_format;
     merge      = new;
     parser     = new;
+    neighbors  = new;
     sb         = new(model);
+    take_chip_id();
     foreach (rx[k]) rx[k] = new(k);
     rst_per_n = 1'b0;
     rst_bx_n  = 1'b0;
@@ -156,6 +172,23 @@ class lroc_env;
   function void strap(int id);
     chip_id_pins       = id & 15;
     model.chip_id_pins = chip_id_pins;
+  endfunction
+
+  function void strap_tagged(bit value);
+    tagged_pins       = value;
+    model.tagged_pins = value;
+  endfunction
+
+  // The receivers check every chip ID field, and the tagged format, against
+  // the model's register.
+  function void take_chip_id();
+    chip_id             = model.chip_id;
+    tagged_format       = model.tagged_format;
+    ctrl.own_id         = chip_id;
+    merge.chip_id       = chip_id;
+    merge.tagged_format = tagged_format;
+    model.lumi.chip_id  = chip_id;
+    parser.set_tagged(tagged_format, tagged_format ? chip_id : -1);
   endfunction
 
   // No foreign command goes out before the decoder can lock after a reset,
@@ -309,9 +342,11 @@ class lroc_env;
       model.cnt[`LROC_REG_CNT_CORRECT].add(n);
       if (upset.copies != 3 && upset.copies != 5 && upset.copies != 6) continue;
       if (upset.address == `LROC_REG_CHIP_ID) begin
-        model.chip_id = (model.chip_id ^ upset.mask) & lroc_model::voted_mask(upset.address);
-        chip_id       = model.chip_id;
-        ctrl.own_id   = chip_id;
+        int value;
+        value = (model.chip_id_reg() ^ upset.mask) & lroc_model::voted_mask(upset.address);
+        model.chip_id = value[3:0];
+        model.tagged_format = value[`LROC_CHIP_TAGGED];
+        take_chip_id();
       end else begin
         model.regs[upset.address] = (model.regs[upset.address] ^ upset.mask) &
             lroc_model::voted_mask(upset.address);
@@ -353,9 +388,7 @@ class lroc_env;
           monitor.restart();
           per_low_from = n;
           foreach (rx[l]) rx[l] = new(l);
-          parser.open_event = null;
-          parser.blocks.delete();
-          parser.pos = 0;
+          parser.drop();
           merge.restart(1);
           sb.restart_monitoring();
         end else begin
@@ -374,8 +407,7 @@ class lroc_env;
         if (resets[k].periphery) begin
           per_low = 1'b0;
           model.periphery_reset_end(n);
-          chip_id     = model.chip_id;
-          ctrl.own_id = chip_id;
+          take_chip_id();
           hold_foreign(command_ready(n) + 16);
         end else begin
           bx_low = 1'b0;
@@ -508,11 +540,14 @@ class lroc_env;
         lroc_block block;
         block = rx[l].out.pop_front();
         if (keep_lane_log) lane_log[l][block.position] = {block.header, block.payload};
-        if (l == 0) model.lumi.lane0_block(block);
+        if (l == 0)
+          model.lumi.lane0_block(block, !merge.is_foreign(block) && !block.is_data() &&
+                                 block.block_type() != `LROC_BT_IDLE);
         merge.take(block);
       end
       if (probes.size() > 0) check_probes(l, w, n);
     end
+    while (foreign_fed < merge.foreign.size()) neighbors.take(merge.foreign[foreign_fed++]);
     while (merge.merged.size() > 0) parser.take(merge.merged.pop_front());
     while (merge.services.size() > 0) sb.service(merge.services.pop_front());
     while (merge.lumi_blocks.size() > 0) model.lumi.receive(merge.lumi_blocks.pop_front());

@@ -21,6 +21,24 @@ class lroc_block;
   function bit [7:0] block_type();
     return payload[63:56];
   endfunction
+
+  // chip ID of a control block other than idle, or of a tagged data block;
+  // -1 where the format carries none
+  function int chip(bit tagged_format);
+    if (is_data()) return tagged_format ? int'(payload[`LROC_TB_ID]) : -1;
+    case (block_type())
+      `LROC_BT_REGISTER:    return payload[`LROC_RB_ID];
+      `LROC_BT_MONITOR:     return payload[`LROC_MB_ID];
+      `LROC_BT_LUMI_HEADER: return payload[`LROC_LH_ID];
+      `LROC_BT_LUMI_DATA:   return payload[`LROC_LD_ID];
+      `LROC_BT_BREAK:       return payload[`LROC_BRK_ID];
+      default:              return -1;
+    endcase
+  endfunction
+
+  function bit start();
+    return is_data() && payload[`LROC_TB_START];
+  endfunction
 endclass
 
 // -----------------------------------------------------------------------------
@@ -238,6 +256,12 @@ class lroc_block_list;
   lroc_block items[$];
 endclass
 
+// Lane 0 of a chip with forwarding also carries the blocks of the merging
+// input (section 12.6). A block is foreign when it carries another chip's ID,
+// or is a break block, and it goes to foreign[$] in lane 0 order, where
+// lroc_tagged_rx decodes it. Foreign blocks fill non-service slots of lane 0
+// and enter neither the striping nor the data and service counts. A foreign
+// block is an error unless accept_foreign is set.
 class lroc_lane_merge;
   int                n_active = 1;
   lroc_block_list    per_lane[4];
@@ -251,6 +275,15 @@ class lroc_lane_merge;
   int                service_history[$];
   lroc_block         lumi_blocks[$];
 
+  // own chip ID and block format, from the chip's last periphery reset
+  int                chip_id        = 0;
+  bit                tagged_format         = 1'b0;
+  bit                accept_foreign = 1'b0;
+  lroc_block         foreign[$];
+  int                foreign_blocks = 0;
+  int                break_blocks   = 0;
+  int                start_blocks   = 0;
+
   function new();
     foreach (per_lane[k]) per_lane[k] = new;
   endfunction
@@ -261,13 +294,47 @@ class lroc_lane_merge;
     foreach (per_lane[k]) per_lane[k].items.delete();
   endfunction
 
+  function bit is_foreign(lroc_block block);
+    int id;
+    if (!block.is_data() && block.block_type() == `LROC_BT_BREAK) return 1'b1;
+    id = block.chip(tagged_format);
+    return id >= 0 && id != chip_id;
+  endfunction
+
+  // register and monitoring blocks of any chip
+  static function lroc_service_block service_of(lroc_block block);
+    lroc_service_block service;
+    service            = new;
+    service.block_type = block.block_type();
+    service.crossing   = block.crossing;
+    service.lane       = block.lane;
+    if (block.block_type() == `LROC_BT_REGISTER) begin
+      service.address = block.payload[55:48];
+      service.data    = block.payload[47:32];
+      service.chip    = block.payload[`LROC_RB_ID];
+      if (block.payload[27:0] != 0) lroc_report::error("register block low bits not zero");
+    end else begin
+      service.status  = block.payload[55:40];
+      service.bunch   = block.payload[39:28];
+      service.address = block.payload[27:20];
+      service.data    = block.payload[19:4];
+      service.chip    = block.payload[`LROC_MB_ID];
+    end
+    return service;
+  endfunction
+
   function void take(lroc_block block);
+    if (is_foreign(block)) begin
+      take_foreign(block);
+      return;
+    end
     if (block.is_data()) begin
       if (block.lane >= n_active)
         lroc_report::error($sformatf("data block on inactive lane %0d", block.lane));
       per_lane[block.lane].items.push_back(block);
       data_blocks++;
       data_per_lane[block.lane]++;
+      if (block.start()) start_blocks++;
       if (block.lane == 0) note_lane0(1'b0);
     end else begin
       case (block.block_type())
@@ -286,27 +353,10 @@ class lroc_lane_merge;
           lumi_blocks.push_back(block);
         end
         `LROC_BT_REGISTER, `LROC_BT_MONITOR: begin
-          lroc_service_block service;
-          service            = new;
-          service.block_type = block.block_type();
-          service.crossing   = block.crossing;
-          service.lane       = block.lane;
           if (block.lane != 0)
             lroc_report::error($sformatf("service block on lane %0d", block.lane));
-          if (block.block_type() == `LROC_BT_REGISTER) begin
-            service.address = block.payload[55:48];
-            service.data    = block.payload[47:32];
-            service.chip    = block.payload[31:28];
-            if (block.payload[27:0] != 0) lroc_report::error("register block low bits not zero");
-          end else begin
-            service.status  = block.payload[55:40];
-            service.bunch   = block.payload[39:28];
-            service.address = block.payload[27:20];
-            service.data    = block.payload[19:4];
-            if (block.payload[3:0] != 0) lroc_report::error("monitoring block low bits not zero");
-          end
-          if (block.lane == 0) note_lane0(1'b1);
-          services.push_back(service);
+          else note_lane0(1'b1);
+          services.push_back(service_of(block));
         end
         default:
           lroc_report::error($sformatf("control block of unknown type %h on lane %0d",
@@ -317,6 +367,25 @@ class lroc_lane_merge;
       merged.push_back(per_lane[int'(next_k % n_active)].items.pop_front());
       next_k++;
     end
+  endfunction
+
+  function void take_foreign(lroc_block block);
+    string what;
+    what = block.is_data() ? "data block" : $sformatf("control block of type %h",
+                                                       block.block_type());
+    if (block.lane != 0) begin
+      lroc_report::error($sformatf("%s of chip %0d on lane %0d of chip %0d", what,
+                                   block.chip(tagged_format), block.lane, chip_id));
+      return;
+    end
+    if (!accept_foreign)
+      lroc_report::error($sformatf("lane 0 of chip %0d sends a %s of chip %0d (%h) at crossing %0d",
+                                   chip_id, what, block.chip(tagged_format), block.payload,
+                                   block.crossing));
+    if (!block.is_data() && block.block_type() == `LROC_BT_BREAK) break_blocks++;
+    foreign_blocks++;
+    foreign.push_back(block);
+    note_lane0(1'b0);
   endfunction
 
   // At most one service block in any eight blocks of lane 0.

@@ -188,6 +188,7 @@ class lroc_lumi;
   // lane 0 blocks by stream bit position, for the block held before the last
   // data block of a readout
   int              lane0_crossing[longint];
+  int              chip_id         = 0;
   bit              lane0_service[longint];
 
   int              crossing        = 0;
@@ -532,12 +533,11 @@ class lroc_lumi;
   // ---------------------------------------------------------------------------
   // Received blocks
   // ---------------------------------------------------------------------------
-  function void lane0_block(lroc_block block);
-    bit [7:0] kind;
-    longint   position_seen;
-    kind = block.block_type();
+  // Forwarded blocks fill lane 0 slots but are no service blocks of this chip.
+  function void lane0_block(lroc_block block, bit service);
+    longint position_seen;
     lane0_crossing[block.position] = block.crossing;
-    lane0_service[block.position]  = !block.is_data() && kind != `LROC_BT_IDLE;
+    lane0_service[block.position]  = service;
     while (lane0_crossing.first(position_seen) &&
            position_seen < block.position - 2 * LROC_LUMI_SLOTS * LROC_LUMI_BLOCK_BITS) begin
       lane0_crossing.delete(position_seen);
@@ -582,6 +582,8 @@ class lroc_lumi;
       want = ended[check_nibble];
       got  = rcv.pop_front();
       payload = want.payload(check_block);
+      if (check_block == 0) payload[`LROC_LH_ID] = chip_id;
+      else payload[`LROC_LD_ID] = chip_id;
       if (got.payload != payload) begin
         if (check_block == 0)
           lroc_report::error($sformatf("luminosity header %h at crossing %0d, expected %h for %s",

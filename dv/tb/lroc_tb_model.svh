@@ -307,6 +307,13 @@ class lroc_model;
   // 4.6). The ID on the pins is taken at the end of each periphery reset.
   int                chip_id         = 0;
   int                chip_id_pins    = 0;
+
+  // tagged blocks (section 12.1), taken with the chip ID. While merge_i stays
+  // at zero the merging input never locks and its counters stay 0, and a test
+  // that drives it clears merge_quiet.
+  bit                tagged_format          = 1'b0;
+  bit                tagged_pins     = 1'b0;
+  bit                merge_quiet     = 1'b1;
   bit                tags_checked    = 1'b0;
   int                tags_checked_from = LROC_NEVER;
   bit                counts_apart    = 1'b0;
@@ -403,6 +410,7 @@ class lroc_model;
     this.n_col = n_col;
     for (int a = 8'h20; a <= 8'h2B; a++) cnt[a] = new;
     for (int c = 0; c < 32; c++) cnt[`LROC_REG_CNT_LOSS0 + c] = new;
+    for (int a = `LROC_REG_CNT_MRG_HDR; a <= `LROC_REG_CNT_MRG_FULL; a++) cnt[a] = new;
     cnt[`LROC_REG_CNT_LUMI_EXT] = new;
     lumi = new(cnt[`LROC_REG_CNT_LUMI_EXT]);
     reset_registers();
@@ -432,6 +440,7 @@ class lroc_model;
     regs[`LROC_REG_PIX_DATA]     = 0;
     regs[`LROC_REG_PIX_CMD]      = 0;
     regs[`LROC_REG_LUMI_CTRL]    = 0;
+    regs[`LROC_REG_MERGE]        = 0;
   endfunction
 
   static function int reg_mask(int address);
@@ -455,13 +464,14 @@ class lroc_model;
       `LROC_REG_PIX_DATA:     return 16'h007F;
       `LROC_REG_PIX_CMD:      return 16'h0007;
       `LROC_REG_LUMI_CTRL:    return 16'h00F1;
+      `LROC_REG_MERGE:        return 16'h0001;
       default:                return 0;
     endcase
   endfunction
 
   // bits held in the three copies of a voted register
   static function int voted_mask(int address);
-    if (address == `LROC_REG_CHIP_ID) return 16'h000F;
+    if (address == `LROC_REG_CHIP_ID) return 16'h001F;
     return reg_mask(address);
   endfunction
 
@@ -470,6 +480,16 @@ class lroc_model;
   function bit executes(int chip, int address = -1);
     if (chip != chip_id && chip != `LROC_CHIP_ID_ALL) return 1'b0;
     return address < 0 || !lroc_frame::line_register(address) || chip == `LROC_CHIP_ID_ALL;
+  endfunction
+
+  // CHIP_ID as read, the tagged bit above the ID
+  function int chip_id_reg();
+    return chip_id | (int'(tagged_format) << `LROC_CHIP_TAGGED);
+  endfunction
+
+  // FORWARD acts on a tagged chip only (section 12.4)
+  function bit forwarding();
+    return tagged_format && regs[`LROC_REG_MERGE][`LROC_MERGE_FORWARD];
   endfunction
 
   function int latency();
@@ -850,8 +870,8 @@ class lroc_model;
       r.lo = tag_counter;
       r.hi = tag_counter;
     end else if (address == `LROC_REG_CHIP_ID) begin
-      r.lo = chip_id;
-      r.hi = chip_id;
+      r.lo = chip_id_reg();
+      r.hi = r.lo;
     end
     // checked by the luminosity model once its stream has passed the read
     if (lroc_lumi::is_lumi_register(address)) r.mask = 0;
@@ -1016,7 +1036,7 @@ class lroc_model;
   // status where the model knows it
   function void status_expect(int n, output int value, output int mask);
     value = orbit_written ? 16'h0009 : 16'h0019;
-    mask  = 16'h003D;
+    mask  = merge_quiet ? 16'h007D : 16'h003D;
     value[`LROC_ST_TAGS_CHECKED] = n >= tags_checked_from;
     case (desync_status(n))
       1:       value[`LROC_ST_DESYNC] = 1'b1;
@@ -1038,7 +1058,8 @@ class lroc_model;
     mask = 16'hFFFF;
     if (cnt.exists(address)) cnt[address].range(n, lo, hi);
     if ((address == `LROC_REG_CNT_STALL && stall_possible) ||
-        (address == `LROC_REG_CNT_CORRECT && !corrections_modelled))
+        (address == `LROC_REG_CNT_CORRECT && !corrections_modelled) ||
+        (address >= `LROC_REG_CNT_MRG_HDR && address <= `LROC_REG_CNT_MRG_FULL && !merge_quiet))
       mask = 0;
     if (address == `LROC_REG_CNT_BUSY) busy_count_range(n, lo, hi);
   endfunction
@@ -1610,6 +1631,7 @@ class lroc_model;
   function void periphery_reset_end(int e);
     in_per_reset  = 1'b0;
     chip_id       = chip_id_pins;
+    tagged_format        = tagged_pins;
     stamps_valid  = e;
     bcr_crossing  = e;
     orbit_written = 1'b1;

@@ -94,6 +94,8 @@ class lroc_event_rec;
   int           trailer_crossing;
   int           header_block;
   int           bits = 0;
+  // chip of a tagged event, from its blocks
+  int           chip = -1;
 
   function string show_header();
     return $sformatf("ev%0d bc%0d tag%0d win%0d flags%b %s", evcnt, bcnt, tag, window, hflags,
@@ -212,6 +214,9 @@ endclass
 // -----------------------------------------------------------------------------
 // Record parser
 // -----------------------------------------------------------------------------
+// A tagged stream (section 12.1) is read over the 59-bit record areas of its
+// blocks, and START must be set exactly on the blocks whose area begins with
+// a header.
 class lroc_record_parser;
   lroc_block     blocks[$];
   int            pos          = 0;
@@ -220,15 +225,34 @@ class lroc_record_parser;
   int            records      = 0;
   int            pad_blocks   = 0;
   int            block_base   = 0;
+  bit            tagged_format       = 1'b0;
+  int            area         = 64;
+  int            chip         = -1;
+  bit            front_header = 1'b0;
+  int            start_errors = 0;
+
+  function void set_tagged(bit value, int id = -1);
+    tagged_format = value;
+    area   = value ? `LROC_TB_AREA_W : 64;
+    chip   = id;
+  endfunction
 
   function void take(lroc_block block);
     blocks.push_back(block);
     parse();
   endfunction
 
+  // Forgets the partial event and every bit not yet parsed.
+  function void drop();
+    blocks.delete();
+    pos          = 0;
+    open_event   = null;
+    front_header = 1'b0;
+  endfunction
+
   function int available();
     if (blocks.size() == 0) return 0;
-    return 64 - pos + 64 * (blocks.size() - 1);
+    return area - pos + area * (blocks.size() - 1);
   endfunction
 
   function bit [63:0] peek(int n);
@@ -239,9 +263,9 @@ class lroc_record_parser;
     p = pos;
     v = 0;
     for (int i = 0; i < n; i++) begin
-      v = {v[62:0], blocks[b].payload[63-p]};
+      v = {v[62:0], blocks[b].payload[area-1-p]};
       p++;
-      if (p == 64) begin
+      if (p == area) begin
         p = 0;
         b++;
       end
@@ -251,21 +275,34 @@ class lroc_record_parser;
 
   // crossing of the block that holds the n-th bit from the cursor
   function int crossing_at(int n);
-    return blocks[(pos + n) / 64].crossing;
+    return blocks[(pos + n) / area].crossing;
   endfunction
 
   function void consume(int n);
     pos += n;
-    while (pos >= 64 && blocks.size() > 0) begin
-      pos -= 64;
+    while (pos >= area && blocks.size() > 0) begin
+      pos -= area;
+      if (tagged_format) check_start(blocks[0]);
       void'(blocks.pop_front());
       block_base++;
     end
   endfunction
 
+  function void check_start(lroc_block block);
+    if (block.start() != front_header) begin
+      start_errors++;
+      lroc_report::error($sformatf("%s block of chip %0d at crossing %0d has START %0d, %s",
+                                   block.is_data() ? "tagged data" : "control", chip,
+                                   block.crossing, block.start(),
+                                   front_header ? "its area begins with a header" :
+                                       "its area does not begin with a header"));
+    end
+    front_header = 1'b0;
+  endfunction
+
   // n-th bit from the cursor
   function bit bit_at(int n);
-    return blocks[(pos + n) / 64].payload[63-(pos+n)%64];
+    return blocks[(pos + n) / area].payload[area-1-(pos+n)%area];
   endfunction
 
   function int field_at(int n, int width);
@@ -280,7 +317,7 @@ class lroc_record_parser;
       int        room;
       bit [63:0] v;
       if (blocks.size() == 0) return;
-      room = 64 - pos;
+      room = area - pos;
       if (room < `LROC_REC_MIN_ROOM) begin
         if (peek(room) != 0) lroc_report::error("bits after the last record of a block not zero");
         consume(room);
@@ -358,7 +395,7 @@ class lroc_record_parser;
     r.leaves   = leaves;
     r.bits     = at + 4 * $countones(leaves);
     r.block    = block_base;
-    r.position = 64 * block_base + pos;
+    r.position = area * block_base + pos;
     if (abs_form) begin
       r.ccol = field_at(2, 5);
       r.rrow = field_at(7, 7);
@@ -424,6 +461,10 @@ class lroc_record_parser;
 
   function void header(bit [63:0] v);
     lroc_event_rec ev;
+    if (tagged_format && pos != 0)
+      lroc_report::error($sformatf("header of chip %0d at bit %0d of a tagged block at crossing %0d",
+                                   chip, pos, blocks[0].crossing));
+    front_header = (pos == 0);
     if (open_event != null) begin
       lroc_report::error($sformatf("header before the trailer of the event with tag %0d",
                                    open_event.tag));
@@ -439,6 +480,7 @@ class lroc_record_parser;
     ev.first_block_crossing = crossing_at(0);
     ev.header_block         = block_base;
     ev.bits                 = LROC_HEADER_LEN;
+    ev.chip                 = chip;
     open_event              = ev;
   endfunction
 
@@ -505,5 +547,123 @@ class lroc_record_parser;
     open_event.trailer_crossing = crossing_at(need - 1);
     events.push_back(open_event);
     open_event = null;
+  endfunction
+endclass
+
+// -----------------------------------------------------------------------------
+// Forwarded streams of a shared link (section 12.6)
+// -----------------------------------------------------------------------------
+class lroc_break_rec;
+  int       chip;
+  bit [5:0] causes;
+  int       dropped;
+  int       crossing;
+  int       discarded = 0;
+
+  function string show();
+    return $sformatf("break of chip %0d at crossing %0d, causes %b, %0d dropped, %0d events discarded",
+                     chip, crossing, causes, dropped, discarded);
+  endfunction
+endclass
+
+class lroc_tagged_stream;
+  int                chip;
+  lroc_record_parser parser;
+  bit                waiting_start = 1'b1;
+  int                skipped       = 0;
+  int                decoded       = 0;
+  int                discarded     = 0;
+
+  function new(int chip);
+    this.chip = chip;
+    parser    = new;
+    parser.set_tagged(1'b1, chip);
+  endfunction
+endclass
+
+// Decoder of the foreign blocks of one lane 0 (lroc_lane_merge.foreign), fed
+// in lane 0 order through take().
+//   events[id]       events of chip id, decoded into the records that the
+//                    scoreboard compares, in order; the reader pops them
+//   services[id]     register and monitoring blocks of chip id
+//   lumi_blocks[id]  luminosity header and data blocks of chip id
+//   breaks           every break block, with its causes, dropped count and
+//                    the partial events it discarded
+//   streams[id]      per-chip counts: decoded, discarded, skipped
+//   events_decoded, events_discarded, breaks_seen, blocks_skipped
+// A break block from chip X discards the partial event of every other chip's
+// stream, which on a link of two chips is the chip behind X, and that stream
+// resumes at its next data block with START. A stream also starts at its
+// first block with START, and the data blocks before it are skipped.
+class lroc_tagged_rx;
+  lroc_tagged_stream streams[int];
+  lroc_event_rec     events[int][$];
+  lroc_service_block services[int][$];
+  lroc_block         lumi_blocks[int][$];
+  lroc_break_rec     breaks[$];
+  int                events_decoded   = 0;
+  int                events_discarded = 0;
+  int                breaks_seen      = 0;
+  int                blocks_skipped   = 0;
+
+  function lroc_tagged_stream stream(int id);
+    if (!streams.exists(id)) streams[id] = new(id);
+    return streams[id];
+  endfunction
+
+  function void take(lroc_block block);
+    int id;
+    id = block.chip(1'b1);
+    if (block.is_data()) begin
+      data_block(stream(id), block);
+      return;
+    end
+    case (block.block_type())
+      `LROC_BT_BREAK:    take_break(block);
+      `LROC_BT_REGISTER, `LROC_BT_MONITOR: services[id].push_back(lroc_lane_merge::service_of(block));
+      `LROC_BT_LUMI_HEADER, `LROC_BT_LUMI_DATA: lumi_blocks[id].push_back(block);
+      default:
+        lroc_report::error($sformatf("forwarded control block of type %h", block.block_type()));
+    endcase
+  endfunction
+
+  function void data_block(lroc_tagged_stream s, lroc_block block);
+    if (s.waiting_start && !block.start()) begin
+      s.skipped++;
+      blocks_skipped++;
+      return;
+    end
+    s.waiting_start = 1'b0;
+    s.parser.take(block);
+    while (s.parser.events.size() > 0) begin
+      events[s.chip].push_back(s.parser.events.pop_front());
+      s.decoded++;
+      events_decoded++;
+    end
+  endfunction
+
+  function void take_break(lroc_block block);
+    lroc_break_rec rec;
+    rec          = new;
+    rec.chip     = block.payload[`LROC_BRK_ID];
+    rec.causes   = block.payload[`LROC_BRK_CAUSE];
+    rec.dropped  = block.payload[`LROC_BRK_DROPPED];
+    rec.crossing = block.crossing;
+    if (block.payload[51:46] != 0 || block.payload[39:16] != 0)
+      lroc_report::error($sformatf("break block %h: bits outside its fields not zero",
+                                   block.payload));
+    foreach (streams[id]) begin
+      if (id == rec.chip) continue;
+      if (streams[id].parser.open_event != null) begin
+        streams[id].discarded++;
+        rec.discarded++;
+        events_discarded++;
+      end
+      streams[id].parser.drop();
+      streams[id].waiting_start = 1'b1;
+    end
+    breaks_seen++;
+    breaks.push_back(rec);
+    lroc_report::debug(rec.show());
   endfunction
 endclass
