@@ -591,11 +591,17 @@ class lroc_test_random extends lroc_test;
     int h;
     int t;
     int last_hit;
+    int lanes;
+    int format;
     lroc_rng rng;
     latency = 100;
     h       = env.setup(latency);
     rng     = new(env.sensor.rng.next());
     void'($value$plusargs("TRIGGERS=%d", triggers));
+    if ($value$plusargs("LANES=%d", lanes) && lanes > 1)
+      h = lroc_env::max2(h, env.write(`LROC_REG_LANES, lanes - 1, env.command_ready(env.first_e)) + 2);
+    if ($value$plusargs("FORMAT=%d", format) && format[0])
+      h = lroc_env::max2(h, env.write(`LROC_REG_MODE, 2, env.command_ready(env.first_e)) + 2);
     foreign_traffic();
     last_hit = h + 40 * triggers;
     env.sensor.background(h, last_hit, 1.0e-4, 2.0e-6);

@@ -337,9 +337,12 @@ class lroc_test_scrub extends lroc_error_test;
       env.copy_upset(at, a, 1 << (a % 3), mask);
       at += 23;
     end
-    env.copy_upset(at, `LROC_REG_CHIP_ID, 1 << (`LROC_REG_CHIP_ID % 3), 16'h0005);
+    env.copy_upset(at, `LROC_REG_MERGE, 1 << (`LROC_REG_MERGE % 3), 16'h0001);
+    at += 23;
+    env.copy_upset(at, `LROC_REG_CHIP_ID, 1 << (`LROC_REG_CHIP_ID % 3), 16'h0015);
     at += 23;
     void'(env.read(`LROC_REG_CHIP_ID, at));
+    void'(env.read(`LROC_REG_MERGE, at + 2));
     void'(env.read(`LROC_REG_LATENCY, at + 5));
     void'(env.read(`LROC_REG_WINDOW, at + 25));
     void'(env.read(`LROC_REG_CNT_CORRECT, at + 45));

@@ -463,7 +463,7 @@ class lroc_test_registers extends lroc_services_test;
            `LROC_REG_HIT_CAP, `LROC_REG_PACK_HOLD, `LROC_REG_LANES, `LROC_REG_COLMASK_LO,
            `LROC_REG_COLMASK_HI, `LROC_REG_ORBIT, `LROC_REG_INJ_CTRL, `LROC_REG_INJ_DELAY,
            `LROC_REG_INJ_WIDTH, `LROC_REG_MON_INTERVAL, `LROC_REG_DSY_INTERVAL,
-           `LROC_REG_PIX_ADDR, `LROC_REG_PIX_DATA, `LROC_REG_PIX_CMD};
+           `LROC_REG_PIX_ADDR, `LROC_REG_PIX_DATA, `LROC_REG_PIX_CMD, `LROC_REG_MERGE};
   endfunction
 
   // every address of the map, and unused ones around it
@@ -475,6 +475,9 @@ class lroc_test_registers extends lroc_services_test;
     list.push_back(`LROC_REG_CNT_CLEAR);
     for (int c = 0; c < n_col(); c++) list.push_back(`LROC_REG_CNT_LOSS0 + c);
     list.push_back(8'h14);
+    list.push_back(`LROC_REG_MERGE);
+    for (int a = `LROC_REG_CHIP_ID; a <= `LROC_REG_CNT_MRG_FULL; a++) list.push_back(a);
+    list.push_back(8'h3D);
     list.push_back(8'h1F);
     list.push_back(8'h2C);
     list.push_back(8'h35);
@@ -544,6 +547,7 @@ class lroc_test_registers extends lroc_services_test;
         from = env.write(`LROC_REG_HIT_CAP, 1023, from) - LROC_CMD_EFFECT + 1;
         from = env.write(`LROC_REG_PACK_HOLD, 20, from) - LROC_CMD_EFFECT + 1;
         from = env.write(`LROC_REG_INJ_CTRL, 0, from) - LROC_CMD_EFFECT + 1;
+        from = env.write(`LROC_REG_MERGE, 0, from) - LROC_CMD_EFFECT + 1;
         from = env.write(`LROC_REG_LATENCY, 20, from) + 2;
         latency = 20;
         from = env.write(`LROC_REG_WINDOW, 0, from) + 2;
@@ -1229,6 +1233,105 @@ class lroc_test_monitoring extends lroc_services_test;
 endclass
 
 // -----------------------------------------------------------------------------
+// FORWARD with the merging input at zero
+// -----------------------------------------------------------------------------
+// Zero words never lock, so nothing is forwarded and STATUS bit 6 stays 0. On
+// a tagged chip each write that sets FORWARD begins a gap, whose break block
+// carries this chip's ID and the enable cause. An untagged chip sends none.
+class lroc_test_forward_idle extends lroc_services_test;
+  int enables[$];
+  bit forward = 1'b0;
+
+  function new();
+    super.new("svc_forward_idle");
+    budget  = 12000;
+    latency = 40;
+    stages  = 4;
+  endfunction
+
+  function int merge_reads(int from);
+    int list[$];
+    list = '{`LROC_REG_MERGE, `LROC_REG_CHIP_ID, `LROC_REG_STATUS, `LROC_REG_CNT_MRG_HDR,
+             `LROC_REG_CNT_MRG_TYPE, `LROC_REG_CNT_MRG_OWN, `LROC_REG_CNT_MRG_LOCK,
+             `LROC_REG_CNT_MRG_FULL};
+    foreach (list[k]) from = spaced_read(list[k], from);
+    return from;
+  endfunction
+
+  function int events(int from, int count);
+    for (int k = 0; k < count; k++) region_event(from + 30 * k, 1 + k % 5, 3);
+    for (int k = 0; k < count; k++) free_trigger(from + 30 * k + latency);
+    return from + 30 * count + latency + 20;
+  endfunction
+
+  function int set_forward(bit value, int from);
+    int d;
+    d = env.write(`LROC_REG_MERGE, value, from);
+    if (value && !forward) enables.push_back(d);
+    forward = value;
+    return d - LROC_CMD_EFFECT + 1;
+  endfunction
+
+  virtual function void run_stage(int index, int from);
+    env.merge.accept_foreign = env.tagged_format;
+    case (index)
+      0: begin
+        from = env.setup(latency, 1, from);
+        from = merge_reads(from);
+        void'(events(from, 6));
+      end
+      1: begin
+        from = set_forward(1'b1, from);
+        from = merge_reads(from + 20);
+        void'(events(from, 8));
+      end
+      2: begin
+        // cleared counters, FORWARD off and on again
+        from = env.write(`LROC_REG_CNT_CLEAR, 1, from) - LROC_CMD_EFFECT + 1;
+        from = merge_reads(from);
+        from = set_forward(1'b0, from);
+        from = spaced_read(`LROC_REG_MERGE, from);
+        from = set_forward(1'b1, from + 40);
+        from = set_forward(1'b1, from + 40);
+        void'(events(from + 20, 4));
+      end
+      default: begin
+        void'(merge_reads(from));
+      end
+    endcase
+  endfunction
+
+  virtual function void end_reads(int from);
+    int want;
+    want = env.tagged_format ? enables.size() : 0;
+    lroc_report::info($sformatf("FORWARD set %0d times, %0d break blocks, %0d foreign blocks",
+                                enables.size(), env.merge.break_blocks,
+                                env.merge.foreign_blocks));
+    expect_true(env.merge.foreign_blocks == env.merge.break_blocks,
+                "a block other than a break block was forwarded");
+    expect_true(env.merge.break_blocks == want,
+                $sformatf("%0d break blocks, expected %0d", env.merge.break_blocks, want));
+    foreach (env.neighbors.breaks[k]) begin
+      lroc_break_rec b;
+      int            d;
+      b = env.neighbors.breaks[k];
+      d = (k < enables.size()) ? enables[k] : -1;
+      lroc_report::info(b.show());
+      expect_true(b.chip == env.chip_id, $sformatf("break block carries chip ID %0d", b.chip));
+      expect_true(b.causes[`LROC_CAUSE_ENABLE], "break block without the enable cause");
+      expect_true((b.causes & ~(6'd1 << `LROC_CAUSE_ENABLE | 6'd1 << `LROC_CAUSE_HEADER)) == 0,
+                  $sformatf("break block with causes %b", b.causes));
+      expect_true(b.dropped <= 1, $sformatf("break block with %0d dropped blocks", b.dropped));
+      expect_true(d >= 0 && b.crossing >= d && b.crossing <= d + 16,
+                  $sformatf("break block at crossing %0d for the write of crossing %0d",
+                            b.crossing, d));
+    end
+    expect_true(env.neighbors.events_decoded == 0, "forwarded events decoded");
+    super.end_reads(from);
+  endfunction
+endclass
+
+// -----------------------------------------------------------------------------
 // Registry
 // -----------------------------------------------------------------------------
 class lroc_tests_services;
@@ -1246,6 +1349,7 @@ class lroc_tests_services;
       "svc_inj_uncounted": begin lroc_test_inj_count t = new(name, 1'b0); return t; end
       "svc_inj_traffic":   begin lroc_test_inj_traffic t = new; return t; end
       "svc_monitoring":    begin lroc_test_monitoring t = new; return t; end
+      "svc_forward_idle":  begin lroc_test_forward_idle t = new; return t; end
       default: return null;
     endcase
   endfunction

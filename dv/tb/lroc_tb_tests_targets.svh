@@ -110,21 +110,27 @@ virtual class lroc_target_test extends lroc_test;
       lroc_report::error($sformatf("%0d triggers lost", env.model.lost_triggers));
     if (env.ctrl.withheld != 0)
       lroc_report::error($sformatf("controller withheld %0d triggers on busy", env.ctrl.withheld));
-    $display("FIGURE run occupancy=%0d window=%0d lanes=%0d mode=%s latency=%0d triggers=%0d events=%0d hits=%0d",
+    $display("FIGURE run occupancy=%0d window=%0d lanes=%0d mode=%s latency=%0d triggers=%0d events=%0d hits=%0d%s",
              occupancy, window, lanes, request_mode ? "request" : "automatic", latency,
-             trigger_at.size(), env.sb.kept_events.size(), env.sb.hits_checked);
+             trigger_at.size(), env.sb.kept_events.size(), env.sb.hits_checked,
+             env.tagged_format ? " blocks=tagged" : "");
     $display("FIGURE event_size format=%s occupancy=%0d window=%0d mean_bits=%0.1f events=%0d",
              format_name(tree_format), occupancy, window, mean_event_bits(),
              env.sb.kept_events.size());
   endfunction
 
-  // records with their share of sync headers
+  // records with their share of sync headers, and of the chip ID and START
+  // of tagged blocks
   function real mean_event_bits();
     longint sum;
     if (env.sb.kept_events.size() == 0) return 0.0;
     sum = 0;
     foreach (env.sb.kept_events[k]) sum += record_bits(env.sb.kept_events[k]);
-    return real'(sum) * 66.0 / 64.0 / real'(env.sb.kept_events.size());
+    return real'(sum) * lane_bits_per_record_bit() / real'(env.sb.kept_events.size());
+  endfunction
+
+  function real lane_bits_per_record_bit();
+    return 66.0 / real'(env.parser.area);
   endfunction
 
   function int region_losses_read();
@@ -372,13 +378,15 @@ class lroc_test_target_trailer extends lroc_target_test;
     // Event size: records with their share of sync headers, and the data
     // blocks actually sent per event, which adds the padding of closed blocks.
     if (env.sb.kept_events.size() > 0) begin
-      record_mean = real'(record_sum) * 66.0 / 64.0 / real'(env.sb.kept_events.size());
+      record_mean = real'(record_sum) * lane_bits_per_record_bit() /
+          real'(env.sb.kept_events.size());
       lane_mean   = 66.0 * real'(env.merge.data_blocks) / real'(env.sb.kept_events.size());
       share       = 100.0 * lane_mean * 1.0e6 / (real'(`LROC_LANE_W) * 40.0e6);
-      $display("FIGURE event_bits_mean=%0.1f lane_bits_per_event=%0.1f guide=%0d lane_share_1mhz_percent=%0.1f",
-               record_mean, lane_mean, SIZE_GUIDE, share);
-      // the requirement's figure, checked in the tree format
-      if (tree_format && record_mean >= SIZE_GUIDE)
+      $display("FIGURE event_bits_mean=%0.1f lane_bits_per_event=%0.1f guide=%0d lane_share_1mhz_percent=%0.1f%s",
+               record_mean, lane_mean, SIZE_GUIDE, share,
+               env.tagged_format ? " blocks=tagged" : "");
+      // the requirement's figure, checked in the untagged tree format
+      if (tree_format && !env.tagged_format && record_mean >= SIZE_GUIDE)
         lroc_report::error($sformatf("mean tree-format event of %0.1f bits, target under %0d",
                                      record_mean, SIZE_GUIDE));
     end
