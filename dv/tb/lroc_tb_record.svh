@@ -185,27 +185,56 @@ class lroc_record_codec;
   endfunction
 endclass
 
-// Packs records into 64-bit payloads the way section 6.5 describes.
+// Packs records into 64-bit payloads the way section 6.5 describes, or into
+// the record areas of tagged blocks (section 12.1), where each event begins a
+// block with START and the trailer's block is closed at once.
 class lroc_record_packer;
   bit        fill[$];
   bit [63:0] payloads[$];
+  int        area       = 64;
+  bit        tagged_format = 1'b0;
+  int        chip       = 0;
+  bit        start      = 1'b0;
+
+  function void set_tagged(int id);
+    tagged_format = 1'b1;
+    area          = `LROC_TB_AREA_W;
+    chip          = id;
+  endfunction
+
+  function void begin_event();
+    if (tagged_format) begin
+      pad();
+      start = 1'b1;
+    end
+  endfunction
+
+  function void end_event();
+    if (tagged_format) pad();
+  endfunction
 
   function void add(bit record[$]);
-    if (64 - fill.size() < `LROC_REC_MIN_ROOM) pad();
+    if (area - fill.size() < `LROC_REC_MIN_ROOM) pad();
     foreach (record[k]) begin
       fill.push_back(record[k]);
-      if (fill.size() == 64) emit();
+      if (fill.size() == area) emit();
     end
   endfunction
 
   function void pad();
-    while (fill.size() < 64 && fill.size() > 0) fill.push_back(1'b0);
-    if (fill.size() == 64) emit();
+    while (fill.size() < area && fill.size() > 0) fill.push_back(1'b0);
+    if (fill.size() == area) emit();
   endfunction
 
   function void emit();
     bit [63:0] p;
-    for (int i = 0; i < 64; i++) p[63-i] = fill[i];
+    p = 0;
+    for (int i = 0; i < area; i++) p[area-1-i] = fill[i];
+    if (tagged_format) begin
+      p[`LROC_TB_ID]    = chip;
+      p[`LROC_TB_START] = start;
+    end
+    start = 1'b0;
     payloads.push_back(p);
     fill.delete();
   endfunction

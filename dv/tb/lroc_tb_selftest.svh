@@ -19,6 +19,7 @@ class lroc_test_selftest extends lroc_test;
     gearbox_round_trip(0);
     gearbox_round_trip(13);
     records_round_trip();
+    tagged_round_trip();
     tree_vectors();
     tree_round_trip();
     tree_checks();
@@ -192,39 +193,7 @@ class lroc_test_selftest extends lroc_test;
     end
 
     for (int e = 0; e < 60; e++) begin
-      int nhits;
-      ev          = new;
-      ev.evcnt    = rng.below(65536);
-      ev.bcnt     = rng.below(4096);
-      ev.tag      = rng.below(64);
-      ev.window   = rng.range(1, 4);
-      ev.hflags   = rng.below(64);
-      nhits       = (e % 7 == 0) ? 0 : rng.range(1, 12);
-      for (int k = 0; k < nhits; k++) begin
-        lroc_hit_rec h;
-        h      = new;
-        h.ccol = rng.below(32);
-        h.rrow = rng.below(96);
-        if (k > 0 && rng.chance(1, 2)) begin
-          h.ccol = ev.hits[k-1].ccol;
-          h.rrow = ev.hits[k-1].rrow + rng.below(16);
-          if (h.rrow > 95) h.rrow = 95;
-        end
-        h.abs_form = !(k > 0 && h.ccol == ev.hits[k-1].ccol && h.rrow >= ev.hits[k-1].rrow &&
-                       h.rrow - ev.hits[k-1].rrow <= 15);
-        h.delta    = h.abs_form ? 0 : h.rrow - ev.hits[k-1].rrow;
-        h.rcol     = rng.below(4);
-        h.map      = rng.range(1, 15);
-        h.offset   = (ev.window > 1) ? rng.below(ev.window) : 0;
-        for (int b = 0; b < 4; b++) h.tot[b] = h.map[b] ? rng.range(1, 15) : 0;
-        ev.hits.push_back(h);
-      end
-      ev.has_trailer = 1'b1;
-      ev.t_tag       = ev.tag;
-      ev.t_bcnt      = ev.bcnt;
-      ev.hit_count   = nhits;
-      ev.tflags      = rng.below(8);
-      ev.trunc_count = ev.tflags[2] ? rng.below(65536) : 0;
+      ev = random_event(e);
       sent.push_back(ev);
       q.delete();
       lroc_record_codec::header(q, ev);
@@ -281,6 +250,135 @@ class lroc_test_selftest extends lroc_test;
   // ---------------------------------------------------------------------------
   // Tree records against hand-computed values
   // ---------------------------------------------------------------------------
+  function lroc_event_rec random_event(int e);
+    lroc_event_rec ev;
+    int            nhits;
+    ev          = new;
+    ev.evcnt    = rng.below(65536);
+    ev.bcnt     = rng.below(4096);
+    ev.tag      = rng.below(64);
+    ev.window   = rng.range(1, 4);
+    ev.hflags   = rng.below(64);
+    nhits       = (e % 7 == 0) ? 0 : rng.range(1, 12);
+    for (int k = 0; k < nhits; k++) begin
+      lroc_hit_rec h;
+      h      = new;
+      h.ccol = rng.below(32);
+      h.rrow = rng.below(96);
+      if (k > 0 && rng.chance(1, 2)) begin
+        h.ccol = ev.hits[k-1].ccol;
+        h.rrow = ev.hits[k-1].rrow + rng.below(16);
+        if (h.rrow > 95) h.rrow = 95;
+      end
+      h.abs_form = !(k > 0 && h.ccol == ev.hits[k-1].ccol && h.rrow >= ev.hits[k-1].rrow &&
+                     h.rrow - ev.hits[k-1].rrow <= 15);
+      h.delta    = h.abs_form ? 0 : h.rrow - ev.hits[k-1].rrow;
+      h.rcol     = rng.below(4);
+      h.map      = rng.range(1, 15);
+      h.offset   = (ev.window > 1) ? rng.below(ev.window) : 0;
+      for (int b = 0; b < 4; b++) h.tot[b] = h.map[b] ? rng.range(1, 15) : 0;
+      ev.hits.push_back(h);
+    end
+    ev.has_trailer = 1'b1;
+    ev.t_tag       = ev.tag;
+    ev.t_bcnt      = ev.bcnt;
+    ev.hit_count   = nhits;
+    ev.tflags      = rng.below(8);
+    ev.trunc_count = ev.tflags[2] ? rng.below(65536) : 0;
+    return ev;
+  endfunction
+
+  function void pack_event(lroc_record_packer packer, lroc_event_rec ev);
+    bit q[$];
+    packer.begin_event();
+    lroc_record_codec::header(q, ev);
+    packer.add(q);
+    foreach (ev.hits[k]) begin
+      q.delete();
+      lroc_record_codec::hit(q, ev.hits[k], ev.window);
+      packer.add(q);
+    end
+    q.delete();
+    lroc_record_codec::trailer(q, ev);
+    packer.add(q);
+    packer.end_event();
+  endfunction
+
+  function void compare_events(string what, lroc_event_rec got, lroc_event_rec ev);
+    expect_eq({what, ": event count"}, got.evcnt, ev.evcnt);
+    expect_eq({what, ": bunch"}, got.bcnt, ev.bcnt);
+    expect_eq({what, ": tag"}, got.tag, ev.tag);
+    expect_eq({what, ": hits"}, got.hits.size(), ev.hits.size());
+    foreach (got.hits[k]) begin
+      if (k >= ev.hits.size()) break;
+      expect_eq({what, ": rrow"}, got.hits[k].rrow, ev.hits[k].rrow);
+      expect_eq({what, ": map"}, got.hits[k].map, ev.hits[k].map);
+      for (int b = 0; b < 4; b++) expect_eq({what, ": tot"}, got.hits[k].tot[b], ev.hits[k].tot[b]);
+    end
+    expect_eq({what, ": trailer flags"}, got.tflags, ev.tflags);
+    expect_eq({what, ": truncated"}, got.trunc_count, ev.trunc_count);
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Tagged blocks: own stream, and a forwarded stream with a break
+  // ---------------------------------------------------------------------------
+  // Forwarded stream of chip 5: a break block of chip 3 inside event 10, the
+  // rest of event 10 and the first block of event 11 lost. Event 10 is
+  // discarded, event 11 is skipped up to the next START, and event 12 on are
+  // whole.
+  function void tagged_round_trip();
+    lroc_record_packer packer;
+    lroc_record_parser own;
+    lroc_tagged_rx     rx;
+    lroc_event_rec     sent[$];
+    int                first[$];
+    int                skip_from;
+    int                skip_to;
+    packer = new;
+    own    = new;
+    rx     = new;
+    packer.set_tagged(5);
+    own.set_tagged(1'b1, 5);
+    for (int e = 0; e < 30; e++) begin
+      sent.push_back(random_event(e));
+      first.push_back(packer.payloads.size());
+      pack_event(packer, sent[e]);
+    end
+    skip_from = first[10] + 1;
+    skip_to   = first[11];
+    foreach (packer.payloads[k]) begin
+      lroc_block block;
+      block          = new;
+      block.header   = `LROC_SYNC_DATA;
+      block.payload  = packer.payloads[k];
+      block.crossing = k;
+      own.take(block);
+      if (k == skip_from) begin
+        lroc_block break_block;
+        break_block         = new;
+        break_block.header  = `LROC_SYNC_CTRL;
+        break_block.payload = {`LROC_BT_BREAK, 4'd3, 6'd0, 6'b100010, 24'd0, 16'd7};
+        rx.take(break_block);
+      end
+      if (k < skip_from || k > skip_to) rx.take(block);
+    end
+    expect_eq("tagged own: events", own.events.size(), sent.size());
+    expect_eq("tagged own: START errors", own.start_errors, 0);
+    foreach (own.events[e]) if (e < sent.size()) compare_events("tagged own", own.events[e], sent[e]);
+    expect_eq("tagged forwarded: events", rx.events[5].size(), sent.size() - 2);
+    expect_eq("tagged forwarded: discarded", rx.events_discarded, 1);
+    expect_eq("tagged forwarded: breaks", rx.breaks_seen, 1);
+    expect_eq("tagged forwarded: break causes", rx.breaks[0].causes, 6'b100010);
+    expect_eq("tagged forwarded: break dropped", rx.breaks[0].dropped, 7);
+    expect_eq("tagged forwarded: skipped", rx.blocks_skipped, first[12] - first[11] - 1);
+    foreach (rx.events[5][e]) begin
+      int k;
+      k = (e < 10) ? e : e + 2;
+      if (k < sent.size()) compare_events("tagged forwarded", rx.events[5][e], sent[k]);
+      expect_eq("tagged forwarded: chip", rx.events[5][e].chip, 5);
+    end
+  endfunction
+
   static function longint bits_value(bit q[$]);
     longint v;
     v = 0;
