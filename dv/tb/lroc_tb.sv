@@ -113,6 +113,10 @@ module lroc_tb;
       $display("FIGURES first_block_idle_max=%0d events=%0d hits=%0d register_reads=%0d",
                env.sb.first_idle_max, env.sb.events_checked, env.sb.hits_checked,
                env.sb.reads_checked);
+      if (env.tagged_format || env.merge.foreign_blocks > 0)
+        $display("FIGURES tagged=%0d start_blocks=%0d foreign_blocks=%0d break_blocks=%0d forwarded_events=%0d",
+                 env.tagged_format, env.merge.start_blocks, env.merge.foreign_blocks,
+                 env.merge.break_blocks, env.neighbors.events_decoded);
     end
     if (xcheck)
       $display("FIGURES xcheck_from=%0d xcheck_cycles=%0d xcheck_unknown=%0d xcheck_early=%0d",
