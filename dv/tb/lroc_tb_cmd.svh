@@ -386,7 +386,7 @@ class lroc_controller;
       end
       2: begin
         if (!slot_free(slot + 1)) return;
-        address = rng.chance(1, 4) ? rng.range(8'h40, 8'h5F) : rng.range(8'h00, 8'h37);
+        address = rng.chance(1, 4) ? rng.range(8'h40, 8'h5F) : rng.range(8'h00, 8'h3C);
         plan_access(slot, `LROC_CODE_REG_READ, address, 0, chip, 1'b1);
         count_foreign("reg_read");
       end
@@ -397,7 +397,7 @@ class lroc_controller;
                       `LROC_REG_COLMASK_HI, `LROC_REG_ORBIT, `LROC_REG_MON_INTERVAL,
                       `LROC_REG_DSY_INTERVAL, `LROC_REG_PIX_ADDR, `LROC_REG_PIX_DATA,
                       `LROC_REG_PIX_CMD, `LROC_REG_LUMI_CTRL, `LROC_REG_CNT_CLEAR,
-                      `LROC_REG_LATENCY, `LROC_REG_INJ_CTRL};
+                      `LROC_REG_LATENCY, `LROC_REG_INJ_CTRL, `LROC_REG_MERGE};
         address = registers[rng.below(registers.size())];
         plan_access(slot, `LROC_CODE_REG_WRITE, address, rng.below(65536), chip, 1'b1);
         count_foreign("reg_write");
