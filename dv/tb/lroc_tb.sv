@@ -355,6 +355,7 @@ module lroc_tb;
   // forced values, static because a force keeps reading its right-hand side
   logic [`LROC_STAMP_W-1:0] stamp_value;
   logic [             15:0] copy_value [3];
+  logic [             15:0] tagged_value[3];
 
   // The core column is a separately built block in Verilator's hierarchical
   // build, which allows no reference into it, so the stamp upset runs in the
@@ -476,11 +477,12 @@ module lroc_tb;
   endtask
 
 `define LROC_TB_FLIP_COPIES(UNIT) netlist_flip_copies(`"UNIT`", copies, mask);
+`define LROC_TB_FLIP_TAGGED netlist_flip_copies("u_tagged", copies, 16'h0001);
 `else
-`define LROC_TB_FLIP(UNIT, COPY, INDEX) \
+`define LROC_TB_FLIP(UNIT, COPY, INDEX, VALUE, MASK) \
   if (copies[INDEX] && on) begin \
-    copy_value[INDEX] = dut.u_cfg.UNIT.COPY ^ mask; \
-    force dut.u_cfg.UNIT.COPY = copy_value[INDEX]; \
+    VALUE[INDEX] = dut.u_cfg.UNIT.COPY ^ MASK; \
+    force dut.u_cfg.UNIT.COPY = VALUE[INDEX]; \
   end else if (copies[INDEX]) begin \
     release dut.u_cfg.UNIT.COPY; \
   end
@@ -488,9 +490,19 @@ module lroc_tb;
 `define LROC_TB_FLIP_COPIES(UNIT) \
   begin \
     if (double && on) $assertoff(0, dut.u_cfg.UNIT); \
-    `LROC_TB_FLIP(UNIT, copy_a_reg, 0) \
-    `LROC_TB_FLIP(UNIT, copy_b_reg, 1) \
-    `LROC_TB_FLIP(UNIT, copy_c_reg, 2) \
+    `LROC_TB_FLIP(UNIT, copy_a_reg, 0, copy_value, mask) \
+    `LROC_TB_FLIP(UNIT, copy_b_reg, 1, copy_value, mask) \
+    `LROC_TB_FLIP(UNIT, copy_c_reg, 2, copy_value, mask) \
+  end
+
+  // The tagged bit is voted beside the chip ID and forced from values of its
+  // own, since a force keeps reading its right-hand side.
+`define LROC_TB_FLIP_TAGGED \
+  begin \
+    if (double && on) $assertoff(0, dut.u_cfg.u_tagged); \
+    `LROC_TB_FLIP(u_tagged, copy_a_reg, 0, tagged_value, 16'h0001) \
+    `LROC_TB_FLIP(u_tagged, copy_b_reg, 1, tagged_value, 16'h0001) \
+    `LROC_TB_FLIP(u_tagged, copy_c_reg, 2, tagged_value, 16'h0001) \
   end
 `endif
 
@@ -500,7 +512,7 @@ module lroc_tb;
     case (address)
       `LROC_REG_INJ_DELAY: return {mask[15:12], mask[8:0]};
       `LROC_REG_LUMI_CTRL: return {mask[`LROC_LUMI_K], mask[`LROC_LUMI_EN]};
-      `LROC_REG_CHIP_ID:   return mask[4:0];
+      `LROC_REG_CHIP_ID:   return mask[3:0];
       default:             return mask;
     endcase
   endfunction
@@ -533,12 +545,16 @@ module lroc_tb;
       `LROC_REG_PIX_CMD:      `LROC_TB_FLIP_COPIES(u_pix_cmd)
       `LROC_REG_LUMI_CTRL:    `LROC_TB_FLIP_COPIES(u_lumi_ctrl)
       `LROC_REG_MERGE:        `LROC_TB_FLIP_COPIES(u_merge)
-      `LROC_REG_CHIP_ID:      `LROC_TB_FLIP_COPIES(u_chip_id)
+      `LROC_REG_CHIP_ID: begin
+        if (mask != 0) `LROC_TB_FLIP_COPIES(u_chip_id)
+        if (upset.mask[`LROC_CHIP_TAGGED]) `LROC_TB_FLIP_TAGGED
+      end
       default: lroc_report::error($sformatf("no voted register at %h", upset.address));
     endcase
   endtask
 
 `undef LROC_TB_FLIP_COPIES
+`undef LROC_TB_FLIP_TAGGED
 `undef LROC_TB_FLIP
 `endif
 `undef LROC_TB_NO_UPSET
