@@ -1732,3 +1732,35 @@ reset of one chip leaves the controller's counts alone, so the model of that chi
 rejoin of interface section 4.6. Verilator keeps one class for both ``lroc_top`` instances, so the
 two-chip model costs about as much to build as the two-column model. Tests that need only one chip
 run on the two-column model.
+
+9.7 Tagged and forwarded blocks in the testbench
+------------------------------------------------
+
+The environment takes the tagged strap from ``+TAGGED`` (0 by default) and drives ``tagged_i`` with
+it. The model holds the tagged bit with the chip ID, so ``CHIP_ID`` reads, upsets and the strap taken
+at a periphery reset follow the chip. ``merge_i`` is driven from one variable of the environment
+(``merge_word``), which stays zero unless a test writes it. While it is zero the model predicts
+``STATUS`` bit 6 and the five merging counters as 0, and a test that drives the input clears
+``merge_quiet`` to leave them unpredicted.
+
+The lane merge classifies every block by its chip ID field. A control block with another chip's ID,
+a tagged data block with another ID and every break block are foreign. Foreign blocks of lane 0 fill
+non-service slots of the one-in-eight history and enter neither the striping nor the data and
+service counts, and they are an error unless the test accepts them. Every other control block must
+carry the chip's own ID, and a luminosity block is compared with the model with that ID in its
+field. On a tagged chip the record parser reads the 59-bit record areas, and ``START`` must be set
+on exactly the blocks whose area begins with a header. A header anywhere else in a tagged block is
+an error, so every event must begin a block.
+
+Foreign blocks go in lane 0 order to a decoder (``lroc_tagged_rx``) that keeps a record parser per
+chip ID, with the register, monitoring and luminosity blocks of each chip. A break block from one chip
+discards the partial event of every other chip's stream, and that stream resumes at its next data
+block with ``START``. The self-test packs tagged events for one chip, drops blocks after a break
+block of another, and checks the events decoded, discarded and skipped.
+
+The tagged runs repeat the random, four-lane, tree-format, readout and luminosity tests of the
+two-column model on a tagged chip. ``svc_forward_idle`` sets ``FORWARD`` with ``merge_i`` at zero
+and expects one break block of this chip's ID for each write that sets it, with the enable cause,
+and none on an untagged chip. ``target_tagged_trailer`` repeats the trailer target on the full matrix
+with tagged blocks, and its event size is counted with the share of the sync header, chip ID and
+``START`` of each 59-bit area.
