@@ -95,6 +95,9 @@ class lroc_test_chip_strap extends lroc_services_test;
   int own;
   int moved;
   int sent = 0;
+  // +FLIP_TAGGED moves the tagged strap with the chip ID
+  bit flip_tagged;
+  bit tagged_after;
 
   function new();
     super.new("chip_strap");
@@ -142,6 +145,9 @@ class lroc_test_chip_strap extends lroc_services_test;
         // new pins: no effect until the periphery reset
         moved = (own + 6) % 16;
         env.strap(moved);
+        flip_tagged  = $test$plusargs("FLIP_TAGGED");
+        tagged_after = env.tagged_pins ^ flip_tagged;
+        env.strap_tagged(tagged_after);
         from = spaced_read(`LROC_REG_CHIP_ID, from + 10);
         hit_trigger(3, 50, from + 10, 2);
         reset_at = from + 60;
@@ -165,6 +171,7 @@ class lroc_test_chip_strap extends lroc_services_test;
 
   virtual function void end_reads(int from);
     expect_true(env.chip_id == moved, "chip ID taken from the pins at the periphery reset");
+    expect_true(env.tagged_format == tagged_after, "tagged bit taken from the pin at the periphery reset");
     lroc_report::info($sformatf("strap %0d, then %0d", own, moved));
     super.end_reads(from);
   endfunction
