@@ -331,6 +331,7 @@ class lroc_test_selftest extends lroc_test;
     lroc_record_parser own;
     lroc_tagged_rx     rx;
     lroc_event_rec     sent[$];
+    lroc_event_rec     decoded[$];
     int                first[$];
     int                skip_from;
     int                skip_to;
@@ -371,11 +372,12 @@ class lroc_test_selftest extends lroc_test;
     expect_eq("tagged forwarded: break causes", rx.breaks[0].causes, 6'b100010);
     expect_eq("tagged forwarded: break dropped", rx.breaks[0].dropped, 7);
     expect_eq("tagged forwarded: skipped", rx.blocks_skipped, first[12] - first[11] - 1);
-    foreach (rx.events[5][e]) begin
+    decoded = rx.events[5];
+    foreach (decoded[e]) begin
       int k;
       k = (e < 10) ? e : e + 2;
-      if (k < sent.size()) compare_events("tagged forwarded", rx.events[5][e], sent[k]);
-      expect_eq("tagged forwarded: chip", rx.events[5][e].chip, 5);
+      if (k < sent.size()) compare_events("tagged forwarded", decoded[e], sent[k]);
+      expect_eq("tagged forwarded: chip", decoded[e].chip, 5);
     end
   endfunction
 
