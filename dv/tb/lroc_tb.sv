@@ -22,6 +22,8 @@ module lroc_tb;
   logic                                   rst_bx_n;
   logic [                            3:0] cmd_i;
   logic [                            3:0] chip_id_i;
+  logic                                   tagged_i;
+  logic [                           31:0] merge_word;
   logic [                     PIXELS-1:0] disc_i;
   wire  [                     PIXELS-1:0] inj_o;
   wire  [      PIXELS*`LROC_TRIM_W-1:0] trim_o;
@@ -43,8 +45,8 @@ module lroc_tb;
       .rst_bx_n (rst_bx_n),
       .cmd_i    (cmd_i),
       .chip_id_i(chip_id_i),
-      .tagged_i (1'b0),
-      .merge_i  ({`LROC_LANE_W{1'b0}}),
+      .tagged_i (tagged_i),
+      .merge_i  (merge_word),
       .disc_i   (disc_i),
       .inj_o    (inj_o),
       .trim_o   (trim_o),
@@ -111,6 +113,10 @@ module lroc_tb;
       $display("FIGURES first_block_idle_max=%0d events=%0d hits=%0d register_reads=%0d",
                env.sb.first_idle_max, env.sb.events_checked, env.sb.hits_checked,
                env.sb.reads_checked);
+      if (env.tagged_format || env.merge.foreign_blocks > 0)
+        $display("FIGURES tagged=%0d start_blocks=%0d foreign_blocks=%0d break_blocks=%0d forwarded_events=%0d",
+                 env.tagged_format, env.merge.start_blocks, env.merge.foreign_blocks,
+                 env.merge.break_blocks, env.neighbors.events_decoded);
     end
     if (xcheck)
       $display("FIGURES xcheck_from=%0d xcheck_cycles=%0d xcheck_unknown=%0d xcheck_early=%0d",
@@ -139,10 +145,11 @@ module lroc_tb;
     void'($value$plusargs("SEED=%d", seed));
     void'($value$plusargs("VERBOSE=%d", lroc_report::verbosity));
     void'($value$plusargs("STOP_ERRORS=%d", lroc_report::stop_at));
-    rst_per_n = 1'b0;
-    rst_bx_n  = 1'b0;
-    cmd_i     = 4'h0;
-    crossing  = -1;
+    rst_per_n  = 1'b0;
+    rst_bx_n   = 1'b0;
+    cmd_i      = 4'h0;
+    merge_word = 32'h0;
+    crossing   = -1;
     test      = lroc_tests::create(test_name);
     if (test == null) begin
       $display("TEST FAILED (unknown test %s)", test_name);
@@ -151,6 +158,7 @@ module lroc_tb;
     env       = new(N_COL, seed);
     test.env  = env;
     chip_id_i = 4'(env.chip_id_pins);
+    tagged_i  = env.tagged_pins;
     void'($value$plusargs("OFFSET=%d", env.ctrl.bit_offset));
     $display("test %s, seed %0d, %0d core columns, frame bit offset %0d", test_name, seed, N_COL,
              env.ctrl.bit_offset);
@@ -163,10 +171,15 @@ module lroc_tb;
       crossing++;
       env.begin_crossing(crossing);
       test.on_crossing(crossing);
-      cmd_i     <= env.cmd_bits;
-      rst_per_n <= env.rst_per_n;
-      rst_bx_n  <= env.rst_bx_n;
-      chip_id_i <= 4'(env.chip_id_pins);
+      cmd_i      <= env.cmd_bits;
+      rst_per_n  <= env.rst_per_n;
+      rst_bx_n   <= env.rst_bx_n;
+      chip_id_i  <= 4'(env.chip_id_pins);
+      tagged_i   <= env.tagged_pins;
+
+      // The only driver of the merging input: the word that the environment
+      // holds for this crossing, zero unless a test sets env.merge_word.
+      merge_word <= env.merge_word;
       if (env.short_per) fork short_pulse(1'b1); join_none
       if (env.short_bx) fork short_pulse(1'b0); join_none
 
@@ -342,6 +355,7 @@ module lroc_tb;
   // forced values, static because a force keeps reading its right-hand side
   logic [`LROC_STAMP_W-1:0] stamp_value;
   logic [             15:0] copy_value [3];
+  logic [             15:0] tagged_value[3];
 
   // The core column is a separately built block in Verilator's hierarchical
   // build, which allows no reference into it, so the stamp upset runs in the
@@ -463,11 +477,12 @@ module lroc_tb;
   endtask
 
 `define LROC_TB_FLIP_COPIES(UNIT) netlist_flip_copies(`"UNIT`", copies, mask);
+`define LROC_TB_FLIP_TAGGED netlist_flip_copies("u_tagged", copies, 16'h0001);
 `else
-`define LROC_TB_FLIP(UNIT, COPY, INDEX) \
+`define LROC_TB_FLIP(UNIT, COPY, INDEX, VALUE, MASK) \
   if (copies[INDEX] && on) begin \
-    copy_value[INDEX] = dut.u_cfg.UNIT.COPY ^ mask; \
-    force dut.u_cfg.UNIT.COPY = copy_value[INDEX]; \
+    VALUE[INDEX] = dut.u_cfg.UNIT.COPY ^ MASK; \
+    force dut.u_cfg.UNIT.COPY = VALUE[INDEX]; \
   end else if (copies[INDEX]) begin \
     release dut.u_cfg.UNIT.COPY; \
   end
@@ -475,9 +490,19 @@ module lroc_tb;
 `define LROC_TB_FLIP_COPIES(UNIT) \
   begin \
     if (double && on) $assertoff(0, dut.u_cfg.UNIT); \
-    `LROC_TB_FLIP(UNIT, copy_a_reg, 0) \
-    `LROC_TB_FLIP(UNIT, copy_b_reg, 1) \
-    `LROC_TB_FLIP(UNIT, copy_c_reg, 2) \
+    `LROC_TB_FLIP(UNIT, copy_a_reg, 0, copy_value, mask) \
+    `LROC_TB_FLIP(UNIT, copy_b_reg, 1, copy_value, mask) \
+    `LROC_TB_FLIP(UNIT, copy_c_reg, 2, copy_value, mask) \
+  end
+
+  // The tagged bit is voted beside the chip ID and forced from values of its
+  // own, since a force keeps reading its right-hand side.
+`define LROC_TB_FLIP_TAGGED \
+  begin \
+    if (double && on) $assertoff(0, dut.u_cfg.u_tagged); \
+    `LROC_TB_FLIP(u_tagged, copy_a_reg, 0, tagged_value, 16'h0001) \
+    `LROC_TB_FLIP(u_tagged, copy_b_reg, 1, tagged_value, 16'h0001) \
+    `LROC_TB_FLIP(u_tagged, copy_c_reg, 2, tagged_value, 16'h0001) \
   end
 `endif
 
@@ -519,12 +544,17 @@ module lroc_tb;
       `LROC_REG_PIX_DATA:     `LROC_TB_FLIP_COPIES(u_pix_data)
       `LROC_REG_PIX_CMD:      `LROC_TB_FLIP_COPIES(u_pix_cmd)
       `LROC_REG_LUMI_CTRL:    `LROC_TB_FLIP_COPIES(u_lumi_ctrl)
-      `LROC_REG_CHIP_ID:      `LROC_TB_FLIP_COPIES(u_chip_id)
+      `LROC_REG_MERGE:        `LROC_TB_FLIP_COPIES(u_merge)
+      `LROC_REG_CHIP_ID: begin
+        if (mask != 0) `LROC_TB_FLIP_COPIES(u_chip_id)
+        if (upset.mask[`LROC_CHIP_TAGGED]) `LROC_TB_FLIP_TAGGED
+      end
       default: lroc_report::error($sformatf("no voted register at %h", upset.address));
     endcase
   endtask
 
 `undef LROC_TB_FLIP_COPIES
+`undef LROC_TB_FLIP_TAGGED
 `undef LROC_TB_FLIP
 `endif
 `undef LROC_TB_NO_UPSET
