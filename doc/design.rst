@@ -1773,6 +1773,6 @@ block of another, and checks the events decoded, discarded and skipped.
 The tagged runs repeat the random, four-lane, tree-format, readout and luminosity tests of the
 two-column model on a tagged chip. ``svc_forward_idle`` sets ``FORWARD`` with ``merge_i`` at zero
 and expects one break block of this chip's ID for each write that sets it, with the enable cause,
-and none on an untagged chip. ``target_tagged_trailer`` repeats the trailer target on the full matrix
-with tagged blocks, and its event size is counted with the share of the sync header, chip ID and
-``START`` of each 59-bit area.
+and none on an untagged chip. The tagged event size is counted with the share of the sync header,
+chip ID and ``START`` of each 59-bit area, and is measured on the full matrix by the merged run
+(section 9.5).
