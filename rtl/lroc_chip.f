@@ -36,6 +36,8 @@ rtl/lroc_lane.v
 rtl/lroc_lumi_sum.v
 rtl/lroc_lumi.v
 rtl/lroc_lumi_read.v
+rtl/lroc_merge_rx.v
+rtl/lroc_merge_queue.v
 rtl/lroc_merge.v
 
 // matrix
