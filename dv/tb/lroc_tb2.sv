@@ -24,6 +24,9 @@ module lroc_tb2;
   logic                                   rst_per_n [CHIPS];
   logic                                   rst_bx_n  [CHIPS];
   logic [                            3:0] chip_id   [CHIPS];
+  logic                                   tagged_pin[CHIPS];
+  logic [                `LROC_LANE_W-1:0] merge_in  [CHIPS];
+  wire  [                `LROC_LANE_W-1:0] deser_out;
   logic [                     PIXELS-1:0] disc      [CHIPS];
   wire  [                     PIXELS-1:0] inj       [CHIPS];
   wire  [      PIXELS*`LROC_TRIM_W-1:0] trim      [CHIPS];
@@ -39,6 +42,8 @@ module lroc_tb2;
       .rst_bx_n (rst_bx_n[0]),
       .cmd_i    (cmd_i),
       .chip_id_i(chip_id[0]),
+      .tagged_i (tagged_pin[0]),
+      .merge_i  (merge_in[0]),
       .disc_i   (disc[0]),
       .inj_o    (inj[0]),
       .trim_o   (trim[0]),
@@ -55,12 +60,30 @@ module lroc_tb2;
       .rst_bx_n (rst_bx_n[1]),
       .cmd_i    (cmd_i),
       .chip_id_i(chip_id[1]),
+      .tagged_i (tagged_pin[1]),
+      .merge_i  (merge_in[1]),
       .disc_i   (disc[1]),
       .inj_o    (inj[1]),
       .trim_o   (trim[1]),
       .lane_o   (lanes[1]),
       .busy_o   (busy[1])
   );
+
+  // ---------------------------------------------------------------------------
+  // Merging input: lane 0 of chip B through the deserializer into chip A
+  // ---------------------------------------------------------------------------
+  // Tests without merging keep chip A's input at zero words, which never lock,
+  // so its status and merge counters stay those of a chip with no neighbor.
+  bit merging = 1'b0;
+
+  lroc_tb_deser u_deser (
+      .clk_bx(clk_bx),
+      .word_i(lanes[1][`LROC_LANE_W-1:0]),
+      .word_o(deser_out)
+  );
+
+  assign merge_in[0] = merging ? deser_out : '0;
+  assign merge_in[1] = '0;
 
   // ---------------------------------------------------------------------------
   // PLL model
@@ -165,14 +188,15 @@ module lroc_tb2;
     end
 
     // chip A drives the line, chip B follows it
-    env[0] = new(N_COL, seed, test.chip_a);
-    env[1] = new(N_COL, seed * 7919 + 13, test.chip_b);
+    env[0] = new(N_COL, seed, test.chip_a, int'(test.tagged_strap[0]));
+    env[1] = new(N_COL, seed * 7919 + 13, test.chip_b, int'(test.tagged_strap[1]));
     env[1].leader = env[0];
     for (int chip = 0; chip < CHIPS; chip++) begin
       env[chip].shared_line = 1'b1;
       rst_per_n[chip]       = 1'b0;
       rst_bx_n[chip]        = 1'b0;
       chip_id[chip]         = 4'(env[chip].model.chip_id);
+      tagged_pin[chip]      = env[chip].tagged_pins;
     end
     test.a = env[0];
     test.b = env[1];
@@ -183,6 +207,12 @@ module lroc_tb2;
     wall_start = wall_seconds();
     test.build();
     blame(-1);
+    merging = test.merging;
+    u_deser.bit_offset = test.link_offset;
+    u_deser.delay      = test.link_delay;
+    if (merging)
+      $display("merging input of chip A from lane 0 of chip B, bit offset %0d, delay %0d",
+               test.link_offset, test.link_delay);
 
     forever begin
       @(posedge clk_bx);
@@ -193,11 +223,17 @@ module lroc_tb2;
       end
       test.on_crossing(crossing);
       blame(-1);
+      case (test.slip_at(crossing))
+        LROC_SLIP_DROP:   u_deser.drop_word();
+        LROC_SLIP_REPEAT: u_deser.repeat_word();
+        default:          ;
+      endcase
       cmd_i <= env[0].cmd_bits;
       for (int chip = 0; chip < CHIPS; chip++) begin
         rst_per_n[chip] <= env[chip].rst_per_n;
         rst_bx_n[chip]  <= env[chip].rst_bx_n;
         chip_id[chip]   <= 4'(env[chip].chip_id_pins);
+        tagged_pin[chip] <= env[chip].tagged_pins;
         if (env[chip].short_per) fork short_pulse(chip, 1'b1); join_none
         if (env[chip].short_bx) fork short_pulse(chip, 1'b0); join_none
         if (env[chip].upsets_now.size() > 0)
@@ -281,6 +317,8 @@ module lroc_tb2;
                              int'(trim[chip][`LROC_TRIM_W*env[chip].trim_probes[k]+:`LROC_TRIM_W]));
       blame(chip);
     end
+    test.on_lanes(crossing, lanes[0], lanes[1]);
+    blame(-1);
     if (test.finished(crossing)) finish_test();
     if (crossing >= test.budget) begin
       lroc_report::error($sformatf("watchdog: test ran past its budget of %0d crossings",
@@ -343,11 +381,12 @@ module lroc_tb2;
   // The force starts half a clk_per cycle after the rising edge of the upset's
   // phase and is released before the next rising edge, so the copy holds the
   // flipped value for exactly that cycle.
-  logic [3:0] id_value;
+  // The copies hold the chip ID and the tagged bit above it.
+  logic [4:0] id_value;
 
 `define LROC_TB2_FLIP(CHIP, COPY) \
   begin \
-    id_value = CHIP.u_cfg.u_chip_id.COPY ^ 4'(upset.mask); \
+    id_value = CHIP.u_cfg.u_chip_id.COPY ^ 5'(upset.mask); \
     force CHIP.u_cfg.u_chip_id.COPY = id_value; \
     #1.25; \
     release CHIP.u_cfg.u_chip_id.COPY; \

@@ -15,6 +15,13 @@ package lroc_tb2_pkg;
   import lroc_tb_pkg::*;
 
   localparam int LROC_BROADCAST = 15;
+  localparam int CHIP_A         = 0;
+  localparam int CHIP_B         = 1;
+
+  // slips of the merging input's deserializer
+  localparam int LROC_SLIP_NONE   = 0;
+  localparam int LROC_SLIP_DROP   = 1;
+  localparam int LROC_SLIP_REPEAT = 2;
 
   function automatic string chip_name(int chip);
     case (chip)
@@ -65,6 +72,12 @@ package lroc_tb2_pkg;
     int           end_list[$];
     int           end_spacing   = 18;
 
+    // merging input of chip A, fed from lane 0 of chip B
+    bit           merging       = 1'b0;
+    bit           tagged_strap[2] = '{1'b0, 1'b0};
+    int           link_offset   = 0;
+    int           link_delay    = 1;
+
     function new(string name);
       this.name = name;
     endfunction
@@ -92,6 +105,15 @@ package lroc_tb2_pkg;
     endfunction
 
     virtual function void final_check();
+    endfunction
+
+    // slip of the deserializer in crossing n
+    virtual function int slip_at(int n);
+      return LROC_SLIP_NONE;
+    endfunction
+
+    // lane words of both chips in the middle of crossing n
+    virtual function void on_lanes(int n, bit [127:0] words_a, bit [127:0] words_b);
     endfunction
 
     // -------------------------------------------------------------------------
@@ -314,6 +336,7 @@ package lroc_tb2_pkg;
     endfunction
   endclass
 
+  `include "lroc_tb2_merge.svh"
   `include "lroc_tb2_tests.svh"
 
 endpackage

@@ -2,9 +2,6 @@
 // lroc_tb2_tests.svh : tests of two chips on one command line
 // =============================================================================
 
-localparam int CHIP_A = 0;
-localparam int CHIP_B = 1;
-
 // -----------------------------------------------------------------------------
 // Different configurations by addressed writes, under traffic
 // -----------------------------------------------------------------------------
