@@ -1210,6 +1210,359 @@ class lroc_two_random extends lroc_two_test;
 endclass
 
 // -----------------------------------------------------------------------------
+// Merging: random traffic on both chips, A at one or four lanes
+// -----------------------------------------------------------------------------
+// B's monitoring blocks keep the forwarded stream going between stages, so
+// A's LANES writes, made while no event is in either trigger table, meet
+// forwarded blocks on lane 0.
+class lroc_two_merge_random extends lroc_two_merge_test;
+  int crossings = 2500;
+
+  function new(string name, int lanes);
+    super.new(name);
+    lanes_a = lanes;
+    budget  = 30000;
+    stages  = (lanes > 1) ? 4 : 2;
+  endfunction
+
+  function void stage_traffic(int from);
+    int reads[5] = '{`LROC_REG_STATUS, `LROC_REG_NEXT_TAG, `LROC_REG_WINDOW, `LROC_REG_MERGE,
+                     `LROC_REG_CNT_FRAMES};
+    int last;
+    void'($value$plusargs("CROSSINGS=%d", crossings));
+    last = traffic(from, from + crossings, 16.0, 5);
+    for (int c = from + 100; c < last; c += rng.range(150, 400)) begin
+      int chip;
+      chip = rng.chance(1, 3) ? LROC_BROADCAST : id_of(rng.below(2));
+      if (rng.chance(1, 4)) void'(write(`LROC_REG_WINDOW, rng.below(4), c, chip));
+      else void'(read(reads[rng.below(5)], c, chip));
+    end
+  endfunction
+
+  virtual function void run_stage(int index, int from);
+    case (index)
+      0: begin
+        from = merge_setup(from, 0, rng.range(40, 80));
+        foreign_traffic(30);
+        void'(write(`LROC_REG_WINDOW, rng.below(4), from, id_of(CHIP_A)));
+        void'(write(`LROC_REG_WINDOW, rng.below(4), from, id_of(CHIP_B)));
+        void'(write(`LROC_REG_MODE, 2 * rng.below(2), from, id_of(CHIP_B)));
+        void'(start_forwarding(from));
+      end
+      1: stage_traffic(from);
+      2: begin
+        from = write(`LROC_REG_LANES, 1, from, id_of(CHIP_A)) + 2;
+        stage_traffic(from);
+      end
+      default: begin
+        from = write(`LROC_REG_LANES, lanes_a - 1, from, id_of(CHIP_A)) + 2;
+        stage_traffic(from);
+      end
+    endcase
+  endfunction
+
+  virtual function void final_check();
+    super.final_check();
+    expect_true(check.data_forwarded > 0 && check.mon_forwarded > 0,
+                "no data or monitoring block of B forwarded");
+    expect_true(check.breaks == 1, $sformatf("%0d break blocks in a clean run", check.breaks));
+  endfunction
+endclass
+
+// -----------------------------------------------------------------------------
+// Merging: register reads of B answered through A
+// -----------------------------------------------------------------------------
+// Reads of B at least 18 crossings apart under traffic and the monitoring of
+// both chips. The bound of a read of B that takes effect in crossing R is
+// R + 40 + d + 8 on lane 0 of A.
+class lroc_two_merge_registers extends lroc_two_merge_test;
+  localparam int READS = 40;
+
+  function new();
+    super.new("two_merge_registers");
+    budget = 12000;
+    stages = 2;
+  endfunction
+
+  virtual function void run_stage(int index, int from);
+    case (index)
+      0: begin
+        check.reg_bound = 40 + link_crossings() + 8;
+        from = merge_setup(from, 23, 37);
+        void'(write(`LROC_REG_PACK_HOLD, 11, from, id_of(CHIP_B)));
+        void'(start_forwarding(from));
+      end
+      default: begin
+        int list[9] = '{`LROC_REG_ID, `LROC_REG_CHIP_ID, `LROC_REG_PACK_HOLD, `LROC_REG_LATENCY,
+                        `LROC_REG_STATUS, `LROC_REG_EVCNT_LO, `LROC_REG_NEXT_TAG,
+                        `LROC_REG_MERGE, `LROC_REG_CNT_MRG_HDR};
+        int t;
+        t = from;
+        void'(traffic(from, from + 20 * READS + 100, 18.0, 6));
+        for (int k = 0; k < READS; k++) begin
+          int chip;
+          chip = rng.chance(1, 4) ? LROC_BROADCAST : id_of(CHIP_B);
+          t = read(list[rng.below(9)], t, chip) + rng.range(18, 24) - LROC_CMD_EFFECT;
+          if (rng.chance(1, 3)) void'(read(`LROC_REG_WINDOW, t - 8, id_of(CHIP_A)));
+        end
+      end
+    endcase
+  endfunction
+
+  virtual function void final_check();
+    super.final_check();
+    $display("FIGURE merge_register_latency_max=%0d bound=%0d link=%0d reads=%0d",
+             check.reg_latency_max, check.reg_bound, link_crossings(), check.reg_forwarded);
+    expect_true(check.reg_forwarded >= READS,
+                $sformatf("%0d register blocks of B forwarded, %0d reads", check.reg_forwarded,
+                          READS));
+    expect_true(value_read(CHIP_B, `LROC_REG_PACK_HOLD) == 11, "PACK_HOLD of B read back");
+  endfunction
+endclass
+
+// -----------------------------------------------------------------------------
+// Merging: luminosity counting on both chips with a short orbit
+// -----------------------------------------------------------------------------
+class lroc_two_merge_lumi extends lroc_two_merge_test;
+  localparam int ORBIT = 100;
+  int crossings = 5000;
+
+  function new();
+    super.new("two_merge_lumi");
+    budget = 30000;
+    stages = 3;
+  endfunction
+
+  virtual function void run_stage(int index, int from);
+    case (index)
+      0: begin
+        int d;
+        d    = write(`LROC_REG_ORBIT, ORBIT, from, LROC_BROADCAST);
+        from = merge_setup(d + 1, 0, 45);
+        void'(write(`LROC_REG_LUMI_CTRL, 8'h41, from, LROC_BROADCAST));
+        void'(start_forwarding(from));
+      end
+      1: begin
+        void'($value$plusargs("CROSSINGS=%d", crossings));
+        void'(traffic(from, from + crossings, 12.0, 5));
+      end
+      default: void'(write(`LROC_REG_LUMI_CTRL, 0, from, LROC_BROADCAST));
+    endcase
+  endfunction
+
+  virtual function void final_check();
+    super.final_check();
+    $display("FIGURES lumi nibbles chip_a=%0d chip_b=%0d", a.model.lumi.ended.size(),
+             b.model.lumi.ended.size());
+    expect_true(check.lumi_forwarded > 0, "no luminosity block of B forwarded");
+    expect_true(a.model.lumi.ended.size() >= 2 && b.model.lumi.ended.size() >= 2,
+                "fewer than two nibbles on a chip");
+  endfunction
+endclass
+
+// -----------------------------------------------------------------------------
+// Merging: periphery resets of B and of A
+// -----------------------------------------------------------------------------
+// The reset chip rejoins the line: LATENCY to every chip, its own registers,
+// ECR and a BCR on the line's orbit start, as in two_rejoin.
+class lroc_two_merge_reset extends lroc_two_merge_test;
+  localparam int ORBIT = 200;
+
+  int reset_chip;
+  int reset_at       = -1;
+  int reset_e        = -1;
+  int merge_read     = -1;
+  int queued         = -1;
+  int discarded_at   = -1;
+
+  function new(string name, int chip);
+    super.new(name);
+    reset_chip = chip;
+    budget     = 16000;
+    stages     = 3;
+  endfunction
+
+  function int own_registers(int chip, int from);
+    void'(write(`LROC_REG_MON_INTERVAL, (chip == CHIP_A) ? 16 : 45, from, id_of(chip)));
+    return write(`LROC_REG_ORBIT, ORBIT, from, id_of(chip));
+  endfunction
+
+  function int rejoin(int chip, int e);
+    int ready;
+    int d;
+    int f;
+    ready = a.command_ready(e);
+    a.cancel_frames(e - 4, ready);
+    d = write(`LROC_REG_LATENCY, latency, ready, LROC_BROADCAST);
+    d = own_registers(chip, d);
+    d = command(`LROC_CODE_ECR, d);
+    f = a.ctrl.bcr_crossing + ORBIT * ((d - a.ctrl.bcr_crossing) / ORBIT + 1);
+    return command(`LROC_CODE_BCR, f);
+  endfunction
+
+  // A burst of large events of B, with events of A beside them, and the
+  // reset in the middle of B's burst. B's alignment after its reset differs
+  // from the old one, which B's new stream keeps only when E - 4 is a
+  // multiple of 33 crossings (16 blocks fill 33 words).
+  function void reset_scene(int from);
+    int t;
+    int first;
+    first = frame_start(from + latency);
+    t     = first;
+    for (int k = 0; k < 12; k++) begin
+      region_event(CHIP_B, t - latency, rng.range(16, 24));
+      random_hits(CHIP_A, t - latency, 1 + rng.below(4));
+      void'(trig(t));
+      t += rng.range(6, 10);
+    end
+    reset_at = first + ((reset_chip == CHIP_B) ? 60 : 200);
+    if ((reset_at + 5 - 4) % 33 == 0) reset_at++;
+    env_of(reset_chip).reset_pulse(1'b1, reset_at, reset_at + 3);
+    reset_e = reset_at + 5;
+    if (reset_chip == CHIP_B) begin
+      check.expect_gap($sformatf("B's reset in crossing %0d", reset_at), reset_at,
+                       reset_at + link_crossings() + BREAK_BY, 1 << `LROC_CAUSE_HEADER, 1, 1);
+      expect_counter(`LROC_REG_CNT_MRG_HDR, 16, 31);
+      expect_counter(`LROC_REG_CNT_MRG_LOCK, 1, 1);
+    end else begin
+      check.clear_at.push_back(reset_at);
+    end
+    lroc_report::info($sformatf("chip %s reset in crossing %0d, E %0d", chip_name(reset_chip),
+                                reset_at, reset_e));
+  endfunction
+
+  virtual function void on_lanes(int n, bit [127:0] words_a, bit [127:0] words_b);
+    super.on_lanes(n, words_a, words_b);
+    if (n == reset_at) begin
+      queued = 0;
+      foreach (check.arrive[k]) if (check.arrive[k] < n - 2) queued++;
+    end
+    if (discarded_at < 0 && a.neighbors.events_discarded > 0) discarded_at = n;
+  endfunction
+
+  virtual function void run_stage(int index, int from);
+    case (index)
+      0: begin
+        int d;
+        d    = own_registers(CHIP_A, from);
+        d    = own_registers(CHIP_B, d);
+        from = merge_setup(d + 1, 0, 0);
+        void'(start_forwarding(from));
+      end
+      1: begin
+        int d;
+        void'(traffic(from, from + 400, 20.0, 4));
+        reset_scene(from + 420);
+        d = rejoin(reset_chip, reset_e);
+        if (reset_chip == CHIP_A) begin
+          d          = read(`LROC_REG_CHIP_ID, d, id_of(CHIP_A));
+          merge_read = read(`LROC_REG_MERGE, d, id_of(CHIP_A));
+          d          = start_forwarding(merge_read, reset_e + LOCK_BY - 4);
+        end
+        void'(traffic(d + 20, d + 1200, 20.0, 4));
+      end
+      default: void'(traffic(from, from + 600, 20.0, 4));
+    endcase
+  endfunction
+
+  virtual function void final_check();
+    super.final_check();
+    $display("FIGURES reset chip=%s crossing=%0d queued_estimate=%0d partial_discarded_at=%0d discarded=%0d",
+             chip_name(reset_chip), reset_at, queued, discarded_at, a.neighbors.events_discarded);
+    if (reset_chip == CHIP_A) begin
+      expect_true(status_read(CHIP_A, merge_read, `LROC_REG_MERGE) == 0,
+                  "MERGE of A not 0 after its periphery reset");
+      expect_true(check.breaks == 2, $sformatf("%0d break blocks, expected 2", check.breaks));
+      expect_true(queued > 0, "no block of B waited in A's queue at A's reset");
+    end else begin
+      expect_true(discarded_at > reset_at && discarded_at < reset_at + BREAK_BY + 20,
+                  "B's reset did not cut a forwarded event");
+      expect_true(check.breaks == 2, $sformatf("%0d break blocks, expected 2", check.breaks));
+    end
+  endfunction
+endclass
+
+// -----------------------------------------------------------------------------
+// Merging: the deserializer drops a word and later repeats one
+// -----------------------------------------------------------------------------
+class lroc_two_merge_slip extends lroc_two_merge_test;
+  int slip_at_crossing[2];
+
+  function new();
+    super.new("two_merge_slip");
+    link_min = 2;
+    budget   = 16000;
+    stages   = 2;
+  endfunction
+
+  virtual function void run_stage(int index, int from);
+    case (index)
+      0: begin
+        from = merge_setup(from, 0, 50);
+        void'(start_forwarding(from));
+      end
+      default: begin
+        void'(traffic(from, from + 3400, 12.0, 5));
+        slip_at_crossing[0] = from + 700 + rng.below(40);
+        slip_at_crossing[1] = from + 2300 + rng.below(40);
+        slip(slip_at_crossing[0], LROC_SLIP_DROP);
+        slip(slip_at_crossing[1], LROC_SLIP_REPEAT);
+        foreach (slip_at_crossing[k])
+          check.expect_gap($sformatf("the slip in crossing %0d", slip_at_crossing[k]),
+                           slip_at_crossing[k], slip_at_crossing[k] + BREAK_BY,
+                           1 << `LROC_CAUSE_HEADER, 1, 1);
+        expect_counter(`LROC_REG_CNT_MRG_HDR, 32, 62);
+        expect_counter(`LROC_REG_CNT_MRG_LOCK, 2, 2);
+      end
+    endcase
+  endfunction
+
+  virtual function void final_check();
+    super.final_check();
+    expect_true(check.breaks == 3, $sformatf("%0d break blocks, expected 3", check.breaks));
+  endfunction
+endclass
+
+// -----------------------------------------------------------------------------
+// Merging: FORWARD cleared and set again under traffic
+// -----------------------------------------------------------------------------
+// Once for a few hundred crossings, and once for the time of two writes, so
+// that blocks queued at the clear still leave.
+class lroc_two_merge_forward extends lroc_two_merge_test;
+  int off_read = -1;
+
+  function new();
+    super.new("two_merge_forward");
+    budget = 16000;
+    stages = 2;
+  endfunction
+
+  virtual function void run_stage(int index, int from);
+    case (index)
+      0: begin
+        from = merge_setup(from, 30, 50);
+        void'(start_forwarding(from));
+      end
+      default: begin
+        int d;
+        void'(traffic(from, from + 3000, 12.0, 5));
+        d        = forward(1'b0, from + 600 + rng.below(50));
+        off_read = read(`LROC_REG_MERGE, d + 1, id_of(CHIP_A));
+        void'(forward(1'b1, d + 300));
+        d = forward(1'b0, from + 1800 + rng.below(50));
+        void'(forward(1'b1, d + 1));
+      end
+    endcase
+  endfunction
+
+  virtual function void final_check();
+    super.final_check();
+    expect_true(status_read(CHIP_A, off_read, `LROC_REG_MERGE) == 0, "MERGE of A read back");
+    expect_true(check.breaks == 3, $sformatf("%0d break blocks, expected 3", check.breaks));
+  endfunction
+endclass
+
+// -----------------------------------------------------------------------------
 // Registry
 // -----------------------------------------------------------------------------
 class lroc_two_tests;
@@ -1225,6 +1578,14 @@ class lroc_two_tests;
       "two_frames":        begin lroc_two_frames t = new; return t; end
       "two_strap15":       begin lroc_two_strap15 t = new; return t; end
       "two_random":        begin lroc_two_random t = new; return t; end
+      "two_merge_random_1":  begin lroc_two_merge_random t = new(name, 1); return t; end
+      "two_merge_random_4":  begin lroc_two_merge_random t = new(name, 4); return t; end
+      "two_merge_registers": begin lroc_two_merge_registers t = new; return t; end
+      "two_merge_lumi":      begin lroc_two_merge_lumi t = new; return t; end
+      "two_merge_reset_b":   begin lroc_two_merge_reset t = new(name, CHIP_B); return t; end
+      "two_merge_reset_a":   begin lroc_two_merge_reset t = new(name, CHIP_A); return t; end
+      "two_merge_slip":      begin lroc_two_merge_slip t = new; return t; end
+      "two_merge_forward":   begin lroc_two_merge_forward t = new; return t; end
       default:             return null;
     endcase
   endfunction
