@@ -3,4 +3,5 @@
 dv/models/fakeram7_2048x39.v
 +incdir+dv/tb
 dv/tb/lroc_tb_pkg.sv
+dv/tb/lroc_tb_deser.sv
 dv/tb/lroc_tb.sv

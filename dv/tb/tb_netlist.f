@@ -9,4 +9,5 @@
 +define+LROC_TB_NETLIST
 dv/models/fakeram7_2048x39.v
 dv/tb/lroc_tb_pkg.sv
+dv/tb/lroc_tb_deser.sv
 dv/tb/lroc_tb.sv
