@@ -10,7 +10,7 @@ module lroc_cfg_chk (
     input wire [`LROC_STAMP_W-1:0] cfg_latency,
     input wire [`LROC_STAMP_W-1:0] cfg_latency_eff,
     input wire                     correction,
-    input wire [             19:0] corrected,
+    input wire [             20:0] corrected,
     input wire [              3:0] chip_id,
     input wire                     m_mon_wr_valid,
     input wire                     m_mon_rd_valid,
