@@ -319,10 +319,11 @@ virtual class lroc_two_merge_test extends lroc_two_test;
 
   lroc_merge_check   check;
   lroc_lane_rx       b_lane;
-  bit                b_running     = 1'b0;
+  bit                b_was_reset   = 1'b1;
   lroc_record_parser b_parser;
   lroc_event_rec     b_events[$];
   int                foreign_seen  = 0;
+  int                events_seen   = 0;
   int                breaks_at_match = 0;
   int                events_matched = 0;
   int                events_skipped = 0;
@@ -369,6 +370,10 @@ virtual class lroc_two_merge_test extends lroc_two_test;
     b_parser.set_tagged(1'b1, id_of(CHIP_B));
     a.merge.accept_foreign = 1'b1;
     a.model.merge_quiet    = 1'b0;
+
+    // The event targets are those of one chip on its own lanes. Forwarded
+    // blocks go ahead of A's own data on lane 0, so A is held to none.
+    a.sb.check_targets = 1'b0;
     b.ctrl.bit_offset = a.ctrl.bit_offset;
     from = a.command_ready(a.first_e);
     void'(both_note(from));
@@ -450,28 +455,30 @@ virtual class lroc_two_merge_test extends lroc_two_test;
   // -------------------------------------------------------------------------
   virtual function void on_lanes(int n, bit [127:0] words_a, bit [127:0] words_b);
     last_n = n;
+
+    // B's lane 0 as the link carries it. The zero words of a reset complete
+    // the block that the reset cut, whose header was sent, so that block is
+    // part of B's stream. The receiver starts again with B's new stream.
     if (b.per_low && n > b.per_low_from) begin
-      if (b_running) begin
-        b_lane    = new(0);
-        b_lane.restart_allowed = 1'b1;
-        b_running = 1'b0;
-        b_parser.drop();
-      end
-    end else begin
-      b_running = 1'b1;
-      b_lane.push_word(n, words_b[`LROC_LANE_W-1:0]);
-      while (b_lane.out.size() > 0) begin
-        lroc_block block;
-        block = b_lane.out.pop_front();
-        check.sent_block(block);
-        if (block.is_data()) b_parser.take(block);
-      end
-      while (b_parser.events.size() > 0) b_events.push_back(b_parser.events.pop_front());
+      if (!b_was_reset) b_parser.drop();
+      b_was_reset = 1'b1;
+    end else if (!b.per_low && b_was_reset) begin
+      b_lane      = new(0);
+      b_lane.restart_allowed = 1'b1;
+      b_was_reset = 1'b0;
     end
+    b_lane.push_word(n, words_b[`LROC_LANE_W-1:0]);
+    while (b_lane.out.size() > 0) begin
+      lroc_block block;
+      block = b_lane.out.pop_front();
+      check.sent_block(block);
+      if (block.is_data() && !b_was_reset) b_parser.take(block);
+    end
+    while (b_parser.events.size() > 0) b_events.push_back(b_parser.events.pop_front());
     while (foreign_seen < a.merge.foreign.size()) check.foreign_block(a.merge.foreign[foreign_seen++]);
-    if (a.neighbors.events.exists(id_of(CHIP_B)))
-      while (a.neighbors.events[id_of(CHIP_B)].size() > 0)
-        forwarded_event(a.neighbors.events[id_of(CHIP_B)].pop_front());
+    while (a.neighbors.events.exists(id_of(CHIP_B)) &&
+           events_seen < a.neighbors.events[id_of(CHIP_B)].size())
+      forwarded_event(a.neighbors.events[id_of(CHIP_B)][events_seen++]);
   endfunction
 
   static function string event_text(lroc_event_rec ev);

@@ -1216,11 +1216,12 @@ endclass
 // A's LANES writes, made while no event is in either trigger table, meet
 // forwarded blocks on lane 0.
 class lroc_two_merge_random extends lroc_two_merge_test;
-  int crossings = 2500;
+  int crossings;
 
   function new(string name, int lanes);
     super.new(name);
-    lanes_a = lanes;
+    lanes_a   = lanes;
+    crossings = (lanes > 1) ? 2500 : 7000;
     budget  = 30000;
     stages  = (lanes > 1) ? 4 : 2;
   endfunction
@@ -1282,6 +1283,11 @@ class lroc_two_merge_registers extends lroc_two_merge_test;
     super.new("two_merge_registers");
     budget = 12000;
     stages = 2;
+  endfunction
+
+  virtual function void end_reads(int from);
+    end_list.push_back(`LROC_REG_PACK_HOLD);
+    super.end_reads(from);
   endfunction
 
   virtual function void run_stage(int index, int from);
@@ -1401,12 +1407,14 @@ class lroc_two_merge_reset extends lroc_two_merge_test;
   endfunction
 
   // A burst of large events of B, with events of A beside them, and the
-  // reset in the middle of B's burst. B's alignment after its reset differs
+  // reset in the middle of B's burst. The burst is beyond the load of the
+  // event targets, so B is held to none. B's alignment after its reset differs
   // from the old one, which B's new stream keeps only when E - 4 is a
   // multiple of 33 crossings (16 blocks fill 33 words).
   function void reset_scene(int from);
     int t;
     int first;
+    b.sb.check_targets = 1'b0;
     first = frame_start(from + latency);
     t     = first;
     for (int k = 0; k < 12; k++) begin
