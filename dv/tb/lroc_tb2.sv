@@ -381,12 +381,11 @@ module lroc_tb2;
   // The force starts half a clk_per cycle after the rising edge of the upset's
   // phase and is released before the next rising edge, so the copy holds the
   // flipped value for exactly that cycle.
-  // The copies hold the chip ID and the tagged bit above it.
-  logic [4:0] id_value;
+  logic [3:0] id_value;
 
 `define LROC_TB2_FLIP(CHIP, COPY) \
   begin \
-    id_value = CHIP.u_cfg.u_chip_id.COPY ^ 5'(upset.mask); \
+    id_value = CHIP.u_cfg.u_chip_id.COPY ^ 4'(upset.mask); \
     force CHIP.u_cfg.u_chip_id.COPY = id_value; \
     #1.25; \
     release CHIP.u_cfg.u_chip_id.COPY; \
