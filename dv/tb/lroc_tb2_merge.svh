@@ -22,6 +22,8 @@ endclass
 // A forwarded block must equal the next one, or a later one when a break
 // block came since the last forwarded block.
 class lroc_merge_check;
+  // The crossing from which a FORWARD write acts on arriving blocks is not
+  // specified, so blocks within SLACK crossings of the write may go either way.
   localparam int SLACK = 3;
 
   int             id_a;
@@ -46,7 +48,6 @@ class lroc_merge_check;
   bit             any_forwarded   = 1'b0;
   int             last_left       = -1000;
   bit             timing_exact    = 1'b1;
-  lroc_block      forwarded_blocks[$];
 
   // First block numbers of B after each slip. No block of B within 63 blocks
   // of a stream start or a slip can be qualified (section 12.2).
@@ -65,6 +66,8 @@ class lroc_merge_check;
   int             lumi_forwarded  = 0;
   int             mon_forwarded   = 0;
   int             data_forwarded  = 0;
+  int             last_number     = -1;
+  int             resumed_at      = -1;
 
   static function bit is_idle(lroc_block block);
     return !block.is_data() && block.block_type() == `LROC_BT_IDLE;
@@ -101,8 +104,8 @@ class lroc_merge_check;
   // that B sends from crossing n - link + 1 on.
   function void slip(int n, int shift);
     slip_crossings.push_back(n - link + 1);
-    link      += shift;
-    link_bits += 32 * shift;
+    link         += shift;
+    link_bits    += 32 * shift;
     timing_exact = 1'b0;
   endfunction
 
@@ -153,6 +156,8 @@ class lroc_merge_check;
     skipped += k;
 
     qualified_check(block, sent[k]);
+    if (sent[k].number < last_number) resumed_at = sent[k].number;
+    last_number = sent[k].number;
     window_check(block, arrive[k]);
     latency_check(block, arrive[k]);
     if (!block.is_data() && block.block_type() == `LROC_BT_REGISTER)
@@ -169,7 +174,6 @@ class lroc_merge_check;
     any_forwarded = 1'b1;
     last_left     = block.crossing;
     forwarded++;
-    forwarded_blocks.push_back(block);
   endfunction
 
   // A block enters the queue only while FORWARD is set, and a block queued

@@ -1477,6 +1477,7 @@ class lroc_two_merge_reset extends lroc_two_merge_test;
     super.final_check();
     $display("FIGURES reset chip=%s crossing=%0d queued_estimate=%0d partial_discarded_at=%0d discarded=%0d",
              chip_name(reset_chip), reset_at, queued, discarded_at, a.neighbors.events_discarded);
+    $display("FIGURES first block of B's new stream forwarded=%0d", check.resumed_at);
     if (reset_chip == CHIP_A) begin
       expect_true(status_read(CHIP_A, merge_read, `LROC_REG_MERGE) == 0,
                   "MERGE of A not 0 after its periphery reset");
@@ -1485,6 +1486,8 @@ class lroc_two_merge_reset extends lroc_two_merge_test;
     end else begin
       expect_true(discarded_at > reset_at && discarded_at < reset_at + BREAK_BY + 20,
                   "B's reset did not cut a forwarded event");
+      expect_true(check.resumed_at >= `LROC_QUALIFY_BLOCKS - 1,
+                  "forwarding did not resume in B's new stream");
       expect_true(check.breaks == 2, $sformatf("%0d break blocks, expected 2", check.breaks));
     end
   endfunction
