@@ -24,6 +24,7 @@ module lroc_tb;
   logic [                            3:0] chip_id_i;
   logic                                   tagged_i;
   logic [                           31:0] merge_word;
+  logic [                           31:0] neighbor_word;
   logic [                     PIXELS-1:0] disc_i;
   wire  [                     PIXELS-1:0] inj_o;
   wire  [      PIXELS*`LROC_TRIM_W-1:0] trim_o;
@@ -53,6 +54,28 @@ module lroc_tb;
       .lane_o   (lane_o),
       .busy_o   (busy_o)
   );
+
+  // ---------------------------------------------------------------------------
+  // Deserializer of the merging input
+  // ---------------------------------------------------------------------------
+  lroc_tb_deser u_deser (
+      .clk_bx(clk_bx),
+      .word_i(neighbor_word),
+      .word_o(merge_word)
+  );
+
+  // offset, delay and slips asked for by the test
+  task automatic deser_settings();
+    u_deser.bit_offset = lroc_deser_ctl::bit_offset;
+    u_deser.delay      = lroc_deser_ctl::delay;
+    while (lroc_deser_ctl::slips.size() > 0) begin
+      int slip;
+      slip = lroc_deser_ctl::slips.pop_front();
+      if (slip == lroc_deser_ctl::DROP) u_deser.drop_word();
+      else if (slip == lroc_deser_ctl::REPEAT) u_deser.repeat_word();
+      else u_deser.slip_bits(slip);
+    end
+  endtask
 
   // ---------------------------------------------------------------------------
   // PLL model
@@ -148,7 +171,7 @@ module lroc_tb;
     rst_per_n  = 1'b0;
     rst_bx_n   = 1'b0;
     cmd_i      = 4'h0;
-    merge_word = 32'h0;
+    neighbor_word = 32'h0;
     crossing   = -1;
     test      = lroc_tests::create(test_name);
     if (test == null) begin
@@ -177,9 +200,11 @@ module lroc_tb;
       chip_id_i  <= 4'(env.chip_id_pins);
       tagged_i   <= env.tagged_pins;
 
-      // The only driver of the merging input: the word that the environment
-      // holds for this crossing, zero unless a test sets env.merge_word.
-      merge_word <= env.merge_word;
+      // The neighbor's lane word that the environment holds for this
+      // crossing, zero unless a test sets env.merge_word, reaches merge_i
+      // through the deserializer model.
+      neighbor_word <= env.merge_word;
+      deser_settings();
       if (env.short_per) fork short_pulse(1'b1); join_none
       if (env.short_bx) fork short_pulse(1'b0); join_none
 

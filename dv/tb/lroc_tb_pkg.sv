@@ -24,6 +24,7 @@ package lroc_tb_pkg;
   `include "lroc_tb_model.svh"
   `include "lroc_tb_scoreboard.svh"
   `include "lroc_tb_env.svh"
+  `include "lroc_tb_neighbor.svh"
   typedef class lroc_test_selftest;
   typedef class lroc_tests_readout;
   typedef class lroc_tests_errors;
