@@ -569,7 +569,6 @@ class lroc_neighbor;
     g.first_min  = first;
     g.first_max  = last;
     g.resume_min = first;
-    g.resume_max = last + 80;
     g.lost       = lost;
     g.dropped_min = (lost < 0) ? 1 : lost;
     g.dropped_max = (lost < 0) ? 16'hFFFF : lost;
@@ -656,7 +655,8 @@ class lroc_neighbor;
         if (dropped < cur.dropped_min || dropped > cur.dropped_max)
           lroc_report::error($sformatf("break block for %s with %0d dropped, expected %0d..%0d",
                                        cur.what, dropped, cur.dropped_min, cur.dropped_max));
-        if (cur.exact ? last_slot >= cur.first_min : last_slot >= cur.resume_min && cur.resume_min > 0)
+        if (cur.exact ? last_slot >= cur.first_min :
+                        !cur.repeats && last_slot >= cur.resume_min && cur.resume_min > 0)
           lroc_report::error($sformatf("break block for %s after block of slot %0d", cur.what,
                                        last_slot));
         in_gap          = 1'b1;

@@ -33,6 +33,7 @@ package lroc_tb_pkg;
   typedef class lroc_tests_tree;
   typedef class lroc_tests_lumi;
   typedef class lroc_tests_chip;
+  typedef class lroc_tests_merge;
   `include "lroc_tb_tests.svh"
   `include "lroc_tb_tests_readout.svh"
   `include "lroc_tb_tests_errors.svh"
@@ -41,6 +42,7 @@ package lroc_tb_pkg;
   `include "lroc_tb_tests_tree.svh"
   `include "lroc_tb_tests_lumi.svh"
   `include "lroc_tb_tests_chip.svh"
+  `include "lroc_tb_tests_merge.svh"
   `include "lroc_tb_selftest.svh"
 
 endpackage

@@ -647,6 +647,7 @@ class lroc_tests;
         if (t == null) t = lroc_tests_tree::create(name);
         if (t == null) t = lroc_tests_lumi::create(name);
         if (t == null) t = lroc_tests_chip::create(name);
+        if (t == null) t = lroc_tests_merge::create(name);
         return t;
       end
     endcase
