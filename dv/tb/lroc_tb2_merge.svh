@@ -426,11 +426,11 @@ virtual class lroc_two_merge_test extends lroc_two_test;
   endfunction
 
   virtual function int slip_at(int n);
+    string what;
     if (!slips.exists(n)) return LROC_SLIP_NONE;
+    what = (slips[n] == LROC_SLIP_DROP) ? "drops" : "repeats";
     check.slip(n, (slips[n] == LROC_SLIP_DROP) ? -1 : 1);
-    lroc_report::info($sformatf("deserializer %s in crossing %0d",
-                                (slips[n] == LROC_SLIP_DROP) ? "drops a word" :
-                                                                "repeats a word", n));
+    lroc_report::info($sformatf("deserializer %s a word in crossing %0d", what, n));
     return slips[n];
   endfunction
 

@@ -1277,7 +1277,7 @@ endclass
 // both chips. The bound of a read of B that takes effect in crossing R is
 // R + 40 + d + 8 on lane 0 of A.
 class lroc_two_merge_registers extends lroc_two_merge_test;
-  localparam int READS = 40;
+  localparam int READS = 60;
 
   function new();
     super.new("two_merge_registers");
