@@ -318,6 +318,7 @@ module lroc_tb2;
       blame(chip);
     end
     test.on_lanes(crossing, lanes[0], lanes[1]);
+    test.on_merge(crossing, merge_in[0]);
     blame(-1);
     if (test.finished(crossing)) finish_test();
     if (crossing >= test.budget) begin

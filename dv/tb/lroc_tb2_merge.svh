@@ -280,6 +280,27 @@ class lroc_merge_check;
                                    gaps[found].dropped_hi));
   endfunction
 
+  // Break block that no predicted gap covers, taken by a test that checks the
+  // breaks of its faults itself.
+  function void unplanned_break(lroc_block block);
+    bit [63:0] fields;
+    fields = 64'hFF00_0000_0000_0000;
+    fields[`LROC_BRK_ID]      = '1;
+    fields[`LROC_BRK_CAUSE]   = '1;
+    fields[`LROC_BRK_DROPPED] = '1;
+    breaks++;
+    breaks_since++;
+    last_left = block.crossing;
+    if (block.chip(1'b1) != id_a)
+      lroc_report::error($sformatf("break block in crossing %0d carries chip ID %0d, not A's %0d",
+                                   block.crossing, block.chip(1'b1), id_a));
+    if ((block.payload & ~fields) != 0)
+      lroc_report::error($sformatf("break block %h has bits set outside its fields", block.payload));
+    lroc_report::info($sformatf("break block in crossing %0d, causes %b, %0d dropped",
+                                block.crossing, 6'(block.payload[`LROC_BRK_CAUSE]),
+                                int'(block.payload[`LROC_BRK_DROPPED])));
+  endfunction
+
   // ---------------------------------------------------------------------------
   // End of test
   // ---------------------------------------------------------------------------
@@ -580,5 +601,173 @@ virtual class lroc_two_merge_test extends lroc_two_test;
                                      b_events.size() - k, b_events[k].show_header()));
         break;
       end
+  endfunction
+endclass
+
+// -----------------------------------------------------------------------------
+// Receiver of the merging input after the block lock rules
+// -----------------------------------------------------------------------------
+// Cuts chip A's merge_i words into blocks, keeps block lock with the counts of
+// the lock table and marks the qualified blocks. The direction of a slip of
+// the search is not specified, so a slip skips one bit here, and only what
+// follows from a locked alignment is used by the tests.
+class lroc_rx_cut;
+  lroc_block block;
+  bit        valid;
+  bit        qualified;
+endclass
+
+class lroc_merge_rx_model;
+  bit            bits[$];
+  longint        base        = 0;
+  int            next_word   = -1;
+  int            skip        = 0;
+  bit            locked      = 1'b0;
+  int            run         = 0;
+  int            valid_run   = 0;
+  int            window      = 0;
+  int            window_bad  = 0;
+  int            headers_bad = 0;
+  int            locks       = 0;
+  int            losses      = 0;
+  lroc_scrambler descrambler;
+  lroc_rx_cut    out[$];
+
+  function new();
+    descrambler = new;
+  endfunction
+
+  // merge_i stream position 32 n + 31 - i for bit i of the word of crossing n
+  function void push_word(int n, bit [31:0] word);
+    if (next_word < 0) base = 32 * longint'(n);
+    else if (n != next_word)
+      lroc_report::error($sformatf("receiver model: word of crossing %0d after %0d", n,
+                                   next_word - 1));
+    next_word = n + 1;
+    for (int i = 31; i >= 0; i--) bits.push_back(word[i]);
+    forever begin
+      if (skip > 0 && bits.size() > 0) begin
+        void'(bits.pop_front());
+        base++;
+        skip--;
+      end else if (skip == 0 && bits.size() >= 66) begin
+        cut();
+      end else begin
+        break;
+      end
+    end
+  endfunction
+
+  function void cut();
+    lroc_rx_cut c;
+    bit [63:0]  line;
+    c                = new;
+    c.block          = new;
+    c.block.header   = {bits[0], bits[1]};
+    c.block.position = base;
+    c.block.crossing = int'(base / 32);
+    for (int i = 0; i < 64; i++) line[63-i] = bits[2+i];
+    c.block.payload = descrambler.descramble(line);
+    c.valid         = bits[0] != bits[1];
+    c.qualified     = c.valid && valid_run >= `LROC_QUALIFY_BLOCKS - 1;
+    valid_run       = c.valid ? valid_run + 1 : 0;
+    repeat (66) void'(bits.pop_front());
+    base += 66;
+
+    // lock search and windows
+    if (!locked) begin
+      if (c.valid) begin
+        run++;
+        if (run == 64) begin
+          locked     = 1'b1;
+          locks++;
+          window     = 0;
+          window_bad = 0;
+        end
+      end else begin
+        run  = 0;
+        skip = 1;
+      end
+    end else begin
+      window++;
+      if (!c.valid) begin
+        headers_bad++;
+        window_bad++;
+      end
+      if (window_bad == 16) begin
+        locked = 1'b0;
+        losses++;
+        run    = 0;
+        skip   = 1;
+      end else if (window == 64) begin
+        window     = 0;
+        window_bad = 0;
+      end
+    end
+    out.push_back(c);
+  endfunction
+endclass
+
+// -----------------------------------------------------------------------------
+// One slip of the deserializer, as the receiver model and chip A saw it
+// -----------------------------------------------------------------------------
+class lroc_slip_record;
+  localparam int WATCH    = 0;
+  localparam int CORRUPT  = 1;
+  localparam int DONE     = 2;
+  localparam int OPEN      = 0;
+  localparam int DISTURBED = 1;
+  localparam int RESUMED   = 2;
+
+  int     crossing;
+  int     kind;
+  longint link_old;
+  longint link_new;
+
+  // receiver model: corrupted blocks up to the first invalid header
+  int     model_state   = WATCH;
+  bit     in_gap        = 1'b0;
+  string  predicted[$];
+  int     idles         = 0;
+  int     types         = 0;
+  int     owns          = 0;
+  int     forwarded     = 0;
+  longint invalid_at    = -1;
+  bit     gap_open_at_header = 1'b0;
+
+  // forwarded stream of chip A
+  int     state         = OPEN;
+  string  seen[$];
+  bit     pending       = 1'b0;
+  int     corrupted     = 0;
+  int     breaks        = 0;
+  int     type_breaks   = 0;
+  int     own_breaks    = 0;
+  int     last_causes   = -1;
+  int     last_before   = -1;
+  int     resume_number = -1;
+  int     resume_crossing = -1;
+
+  static function string block_text(lroc_block block);
+    return $sformatf("block %b %h", block.header, block.payload);
+  endfunction
+
+  static function string break_text(int causes, int dropped);
+    return $sformatf("break causes %b dropped %0d", 6'(causes), dropped);
+  endfunction
+
+  // string variables, so that Verilator pads neither name
+  function string kind_name();
+    string name;
+    if (kind == LROC_SLIP_DROP) name = "drop";
+    else name = "repeat";
+    return name;
+  endfunction
+
+  function string what();
+    string name;
+    if (kind == LROC_SLIP_DROP) name = "dropped";
+    else name = "repeated";
+    return $sformatf("the slip in crossing %0d (word %s)", crossing, name);
   endfunction
 endclass

@@ -116,6 +116,10 @@ package lroc_tb2_pkg;
     virtual function void on_lanes(int n, bit [127:0] words_a, bit [127:0] words_b);
     endfunction
 
+    // word on chip A's merge_i in the middle of crossing n, after on_lanes
+    virtual function void on_merge(int n, bit [31:0] word);
+    endfunction
+
     // -------------------------------------------------------------------------
     // Chips
     // -------------------------------------------------------------------------

@@ -1581,6 +1581,463 @@ class lroc_two_merge_forward extends lroc_two_merge_test;
 endclass
 
 // -----------------------------------------------------------------------------
+// Merging: the slips of two_merge_slip against the slip rules of the merging
+// input
+// -----------------------------------------------------------------------------
+// A block that chip A forwards and chip B never sent is corrupted. Around each
+// slip such blocks may be forwarded, each followed by a break block before
+// B's next genuine block, and the last break before forwarding resumes
+// carries the invalid-header cause. A receiver model on merge_i gives the
+// corrupted blocks exactly, with the breaks and the unknown-type and own-ID
+// counts that they cause.
+//
+// A's decoder of foreign blocks is held off, because its record parser
+// reports corrupted data blocks as errors. The test decodes B's genuine
+// blocks and A's break blocks itself, and the check that a break follows each
+// corrupted block stands for the receiver's discard of them.
+class lroc_two_merge_slip_spec extends lroc_two_merge_test;
+  localparam int FORWARD_OUT = 0;
+  localparam int IDLE_OUT    = 1;
+  localparam int TYPE_OUT    = 2;
+  localparam int OWN_OUT     = 3;
+
+  int                 slip_at_crossing[2];
+  lroc_merge_rx_model rx_model;
+  lroc_tagged_rx      decoder;
+  lroc_slip_record    records[$];
+  int                 fed              = 0;
+  int                 model_mismatches = 0;
+
+  // B's blocks by stream position and number, and its events by data block
+  lroc_block          b_by_pos[longint];
+  longint             b_pos[int];
+  int                 starts           = 0;
+  int                 b_event_of[int];
+  int                 b_event_blocks[int];
+  int                 b_event_first[int];
+  int                 b_event_last[int];
+  lroc_event_rec      b_all[$];
+
+  // forwarded data blocks of each event of B
+  int                 fwd_blocks[int];
+  int                 fwd_breaks[int];
+  bit                 fwd_cut[int];
+
+  function new();
+    super.new("two_merge_slip_spec");
+    link_min = 2;
+    budget   = 16000;
+    stages   = 2;
+    rx_model = new;
+    decoder  = new;
+  endfunction
+
+  virtual function void build();
+    super.build();
+    a.foreign_fed = 32'h7FFF_FFFF;
+  endfunction
+
+  virtual function void run_stage(int index, int from);
+    case (index)
+      0: begin
+        from = merge_setup(from, 0, 50);
+        void'(start_forwarding(from));
+      end
+      default: begin
+        void'(traffic(from, from + 3400, 12.0, 5));
+        slip_at_crossing[0] = from + 700 + rng.below(40);
+        slip_at_crossing[1] = from + 2300 + rng.below(40);
+        slip(slip_at_crossing[0], LROC_SLIP_DROP);
+        slip(slip_at_crossing[1], LROC_SLIP_REPEAT);
+        expect_counter(`LROC_REG_CNT_MRG_HDR, 32, 62);
+        expect_counter(`LROC_REG_CNT_MRG_LOCK, 2, 2);
+      end
+    endcase
+  endfunction
+
+  virtual function int slip_at(int n);
+    longint          link_before;
+    int              kind;
+    lroc_slip_record r;
+    link_before = check.link_bits;
+    kind   = super.slip_at(n);
+    if (kind == LROC_SLIP_NONE) return kind;
+    r          = new;
+    r.crossing = n;
+    r.kind     = kind;
+    r.link_old = link_before;
+    r.link_new = check.link_bits;
+    records.push_back(r);
+    return kind;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // B's lane and A's forwarded blocks
+  // ---------------------------------------------------------------------------
+  virtual function void on_lanes(int n, bit [127:0] words_a, bit [127:0] words_b);
+    last_n = n;
+    if (b.per_low && n > b.per_low_from) begin
+      if (!b_was_reset) b_parser.drop();
+      b_was_reset = 1'b1;
+    end else if (!b.per_low && b_was_reset) begin
+      b_lane      = new(0);
+      b_lane.restart_allowed = 1'b1;
+      b_was_reset = 1'b0;
+    end
+    b_lane.push_word(n, words_b[`LROC_LANE_W-1:0]);
+    while (b_lane.out.size() > 0) begin
+      lroc_block block;
+      block = b_lane.out.pop_front();
+      b_by_pos[block.position] = block;
+      b_pos[block.number]      = block.position;
+      check.sent_block(block);
+      if (block.is_data() && !b_was_reset) begin
+        if (block.start()) starts++;
+        if (starts > 0) event_block(starts - 1, block.number);
+        b_parser.take(block);
+      end
+    end
+    while (b_parser.events.size() > 0) b_all.push_back(b_parser.events.pop_front());
+    while (fed < a.merge.foreign.size()) forwarded_block(a.merge.foreign[fed++]);
+  endfunction
+
+  function void event_block(int index, int number);
+    b_event_of[number] = index;
+    if (!b_event_blocks.exists(index)) begin
+      b_event_blocks[index] = 0;
+      b_event_first[index]  = number;
+    end
+    b_event_blocks[index]++;
+    b_event_last[index] = number;
+  endfunction
+
+  // first slip whose forwarding has not resumed
+  function lroc_slip_record open_record();
+    foreach (records[k]) if (records[k].state != lroc_slip_record::RESUMED) return records[k];
+    return null;
+  endfunction
+
+  function int sent_index(lroc_block block);
+    foreach (check.sent[j])
+      if (check.sent[j].header == block.header && check.sent[j].payload == block.payload)
+        return j;
+    return -1;
+  endfunction
+
+  function void forwarded_block(lroc_block block);
+    lroc_slip_record r;
+    int              k;
+    int              number;
+    r = open_record();
+
+    // A's break blocks
+    if (!block.is_data() && block.block_type() == `LROC_BT_BREAK && block.chip(1'b1) == id_of(CHIP_A))
+        begin
+      int causes;
+      causes = block.payload[`LROC_BRK_CAUSE];
+      decoder.take(block);
+      if (r == null) begin
+        check.break_block(block);
+        return;
+      end
+      check.unplanned_break(block);
+      r.state       = lroc_slip_record::DISTURBED;
+      r.pending     = 1'b0;
+      r.last_causes = causes;
+      r.breaks++;
+      if (causes >> `LROC_CAUSE_TYPE & 1) r.type_breaks++;
+      if (causes >> `LROC_CAUSE_OWN_ID & 1) r.own_breaks++;
+      r.seen.push_back(lroc_slip_record::break_text(causes, block.payload[`LROC_BRK_DROPPED]));
+      if (block.payload[`LROC_BRK_DROPPED] == 0)
+        lroc_report::error($sformatf("break block in crossing %0d after %s counts no dropped block",
+                                     block.crossing, r.what()));
+      return;
+    end
+
+    // corrupted blocks
+    k = sent_index(block);
+    if (k < 0) begin
+      if (r == null) begin
+        lroc_report::error($sformatf(
+            "chip A forwarded %b %h in crossing %0d, which chip B did not send, outside a slip",
+            block.header, block.payload, block.crossing));
+        return;
+      end
+      lroc_report::info($sformatf("corrupted block %b %h of ID %0d forwarded in crossing %0d",
+                                  block.header, block.payload, block.chip(1'b1), block.crossing));
+      r.state   = lroc_slip_record::DISTURBED;
+      r.pending = 1'b1;
+      r.corrupted++;
+      r.seen.push_back(lroc_slip_record::block_text(block));
+      return;
+    end
+
+    // genuine blocks
+    number = check.sent[k].number;
+    if (r != null && r.state == lroc_slip_record::DISTURBED) begin
+      if (r.pending)
+        lroc_report::error($sformatf(
+            "after %s a corrupted block was forwarded with no break block before B's block %0d in crossing %0d",
+            r.what(), number, block.crossing));
+      if (!(r.last_causes >> `LROC_CAUSE_HEADER & 1))
+        lroc_report::error($sformatf(
+            "after %s the last break block before B's block %0d has causes %b, without the invalid-header cause",
+            r.what(), number, 6'(r.last_causes)));
+      r.resume_number   = number;
+      r.resume_crossing = block.crossing;
+      r.state           = lroc_slip_record::RESUMED;
+      lroc_report::info($sformatf("forwarding resumed after %s at B's block %0d in crossing %0d",
+                                  r.what(), number, block.crossing));
+    end else if (r != null) begin
+      r.last_before = number;
+    end
+    if (block.is_data() && b_event_of.exists(number)) begin
+      int e;
+      e = b_event_of[number];
+      if (!fwd_blocks.exists(e)) begin
+        fwd_blocks[e] = 0;
+        fwd_breaks[e] = check.breaks;
+        fwd_cut[e]    = 1'b0;
+      end
+      fwd_blocks[e]++;
+      if (fwd_breaks[e] != check.breaks) fwd_cut[e] = 1'b1;
+    end
+    check.foreign_block(block);
+    decoder.take(block);
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Receiver model
+  // ---------------------------------------------------------------------------
+  virtual function void on_merge(int n, bit [31:0] word);
+    rx_model.push_word(n, word);
+    while (rx_model.out.size() > 0) model_block(rx_model.out.pop_front());
+  endfunction
+
+  function lroc_block b_block_at(longint position, longint link);
+    if (!b_by_pos.exists(position - link)) return null;
+    return b_by_pos[position - link];
+  endfunction
+
+  static function bit same(lroc_block x, lroc_block y);
+    return x != null && y != null && x.header == y.header && x.payload == y.payload;
+  endfunction
+
+  // class of a qualified block (classification table)
+  function int outcome(lroc_block block);
+    if (block.is_data()) return (block.chip(1'b1) == id_of(CHIP_A)) ? OWN_OUT : FORWARD_OUT;
+    case (block.block_type())
+      `LROC_BT_IDLE: return IDLE_OUT;
+      `LROC_BT_REGISTER, `LROC_BT_MONITOR, `LROC_BT_LUMI_HEADER, `LROC_BT_LUMI_DATA,
+          `LROC_BT_BREAK:
+      return (block.chip(1'b1) == id_of(CHIP_A)) ? OWN_OUT : FORWARD_OUT;
+      default: return TYPE_OUT;
+    endcase
+  endfunction
+
+  function lroc_slip_record model_record();
+    foreach (records[k]) if (records[k].model_state != lroc_slip_record::DONE) return records[k];
+    return null;
+  endfunction
+
+  function void model_block(lroc_rx_cut c);
+    lroc_slip_record r;
+    r = model_record();
+
+    // blocks before the cut still lie at the old link
+    if (r != null && r.model_state == lroc_slip_record::WATCH) begin
+      if (same(c.block, b_block_at(c.block.position, r.link_old))) return;
+      r.model_state = lroc_slip_record::CORRUPT;
+    end
+
+    // The first invalid header begins a gap even inside one that a dropped
+    // corrupted block began, as the slip rules of the gap section state.
+    if (r != null) begin
+      if (!c.valid) begin
+        r.invalid_at         = c.block.position;
+        r.gap_open_at_header = r.in_gap;
+        r.predicted.push_back(lroc_slip_record::break_text(1 << `LROC_CAUSE_HEADER, 1));
+        r.model_state        = lroc_slip_record::DONE;
+        return;
+      end
+      if (!c.qualified) begin
+        lroc_report::error($sformatf("receiver model: block at merge position %0d after %s not qualified",
+                                     c.block.position, r.what()));
+        return;
+      end
+      case (outcome(c.block))
+        FORWARD_OUT: begin
+          r.predicted.push_back(lroc_slip_record::block_text(c.block));
+          r.forwarded++;
+          r.in_gap = 1'b0;
+        end
+        IDLE_OUT: r.idles++;
+        TYPE_OUT: begin
+          r.types++;
+          if (!r.in_gap) r.predicted.push_back(lroc_slip_record::break_text(1 << `LROC_CAUSE_TYPE, 1));
+          r.in_gap = 1'b1;
+        end
+        default: begin
+          r.owns++;
+          if (!r.in_gap)
+            r.predicted.push_back(lroc_slip_record::break_text(1 << `LROC_CAUSE_OWN_ID, 1));
+          r.in_gap = 1'b1;
+        end
+      endcase
+      return;
+    end
+
+    // Away from a slip every qualified block is B's block at the current link.
+    if (!c.qualified) return;
+    if (!same(c.block, b_block_at(c.block.position, check.link_bits))) begin
+      model_mismatches++;
+      if (model_mismatches <= 4)
+        lroc_report::error($sformatf(
+            "receiver model: block %b %h at merge position %0d is not B's block at link %0d bits",
+            c.block.header, c.block.payload, c.block.position, check.link_bits));
+    end
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // End of test
+  // ---------------------------------------------------------------------------
+  // first block of B that starts after merge position p at the link
+  function int first_after(longint p, longint link);
+    foreach (b_pos[number]) if (b_pos[number] + link > p) return number;
+    return -1;
+  endfunction
+
+  function void slip_checks(output int type_count, output int own_count);
+    type_count = 0;
+    own_count  = 0;
+    foreach (records[s]) begin
+      lroc_slip_record r;
+      int              first;
+      int              limit;
+      r = records[s];
+      type_count += r.types;
+      own_count  += r.owns;
+      $display("FIGURES slip crossing=%0d kind=%s corrupted_model=%0d forwarded_model=%0d idle=%0d type=%0d own=%0d corrupted_seen=%0d breaks=%0d",
+               r.crossing, r.kind_name(),
+               r.forwarded + r.idles + r.types + r.owns, r.forwarded, r.idles, r.types, r.owns,
+               r.corrupted, r.breaks);
+      if (r.model_state != lroc_slip_record::DONE) begin
+        lroc_report::error($sformatf("receiver model saw no invalid header after %s", r.what()));
+        continue;
+      end
+      if (r.gap_open_at_header)
+        lroc_report::info($sformatf(
+            "after %s the first invalid header follows a dropped corrupted block inside its gap",
+            r.what()));
+      if (r.resume_number < 0) begin
+        lroc_report::error($sformatf("forwarding never resumed after %s", r.what()));
+        continue;
+      end
+      if (r.breaks == 0)
+        lroc_report::error($sformatf("no break block after %s", r.what()));
+
+      // no genuine block within 63 blocks of the first invalid header
+      first = first_after(r.invalid_at, r.link_new);
+      $display("FIGURES slip crossing=%0d invalid_header_position=%0d first_block_after=%0d resumed_at=%0d",
+               r.crossing, r.invalid_at, first, r.resume_number);
+      if (first < 0 || r.resume_number < first + `LROC_QUALIFY_BLOCKS - 1)
+        lroc_report::error($sformatf(
+            "after %s forwarding resumed at B's block %0d, within 63 blocks of block %0d, the first after the invalid header",
+            r.what(), r.resume_number, first));
+
+      // the corrupted blocks and breaks that the receiver model gives
+      if (!same_list(r.seen, r.predicted)) begin
+        lroc_report::error($sformatf("after %s chip A forwarded %0d blocks and breaks before resuming, the receiver model gives %0d",
+                                     r.what(), r.seen.size(), r.predicted.size()));
+        foreach (r.seen[k]) $display("  seen   %s", r.seen[k]);
+        foreach (r.predicted[k]) $display("  model  %s", r.predicted[k]);
+      end
+
+      // every event of B that begins after resumption, up to the next slip
+      limit = (s + 1 < records.size()) ? records[s+1].last_before : 32'h7FFF_FFFF;
+      foreach (b_all[e])
+        if (b_event_first.exists(e) && b_event_first[e] >= r.resume_number &&
+            b_event_last[e] <= limit && !whole(e))
+          lroc_report::error($sformatf(
+              "event %s of B begins after forwarding resumed after %s and was not forwarded whole",
+              b_all[e].show_header(), r.what()));
+    end
+  endfunction
+
+  static function bit same_list(string x[$], string y[$]);
+    if (x.size() != y.size()) return 1'b0;
+    foreach (x[k]) if (x[k] != y[k]) return 1'b0;
+    return 1'b1;
+  endfunction
+
+  function bit whole(int e);
+    return b_event_blocks.exists(e) && fwd_blocks.exists(e) &&
+        fwd_blocks[e] == b_event_blocks[e] && !fwd_cut[e];
+  endfunction
+
+  // B's events forwarded whole are decoded, in order, and no other event
+  function void event_checks();
+    lroc_event_rec got[$];
+    int            next;
+    if (decoder.events.exists(id_of(CHIP_B))) got = decoder.events[id_of(CHIP_B)];
+    next = 0;
+    foreach (b_all[e]) begin
+      if (!whole(e)) begin
+        events_skipped++;
+        continue;
+      end
+      if (next >= got.size()) begin
+        lroc_report::error($sformatf("event %s of B forwarded whole but not decoded",
+                                     b_all[e].show_header()));
+        continue;
+      end
+      if (event_text(got[next]) != event_text(b_all[e]))
+        lroc_report::error($sformatf("event decoded from A's forwarded stream %s, B sent %s",
+                                     event_text(got[next]), event_text(b_all[e])));
+      next++;
+      events_matched++;
+    end
+    if (next < got.size())
+      lroc_report::error($sformatf("%0d events of B decoded beyond those forwarded whole",
+                                   got.size() - next));
+    foreach (decoder.events[id])
+      if (id != id_of(CHIP_B))
+        lroc_report::error($sformatf("%0d events of chip %0d decoded from A's forwarded stream",
+                                     decoder.events[id].size(), id));
+  endfunction
+
+  virtual function void final_check();
+    int type_count;
+    int own_count;
+    int type_breaks;
+    int own_breaks;
+    slip_checks(type_count, own_count);
+    event_checks();
+    type_breaks = 0;
+    own_breaks  = 0;
+    foreach (records[s]) begin
+      type_breaks += records[s].type_breaks;
+      own_breaks  += records[s].own_breaks;
+    end
+    expect_counter(`LROC_REG_CNT_MRG_TYPE, type_count, type_count);
+    expect_counter(`LROC_REG_CNT_MRG_OWN, own_count, own_count);
+    expect_true(value_read(CHIP_A, `LROC_REG_CNT_MRG_TYPE) >= type_breaks,
+                $sformatf("CNT_MRG_TYPE of A below the %0d break blocks with the unknown-type cause",
+                          type_breaks));
+    expect_true(value_read(CHIP_A, `LROC_REG_CNT_MRG_OWN) >= own_breaks,
+                $sformatf("CNT_MRG_OWN of A below the %0d break blocks with the own-ID cause",
+                          own_breaks));
+    super.final_check();
+    $display("FIGURES receiver model locks=%0d losses=%0d invalid_headers_locked=%0d mismatches=%0d",
+             rx_model.locks, rx_model.losses, rx_model.headers_bad, model_mismatches);
+    $display("FIGURES decoded events of B=%0d discarded=%0d blocks_skipped=%0d",
+             decoder.events.exists(id_of(CHIP_B)) ? decoder.events[id_of(CHIP_B)].size() : 0,
+             decoder.events_discarded, decoder.blocks_skipped);
+    expect_true(records.size() == 2, $sformatf("%0d slips, expected 2", records.size()));
+  endfunction
+endclass
+
+// -----------------------------------------------------------------------------
 // Registry
 // -----------------------------------------------------------------------------
 class lroc_two_tests;
@@ -1603,6 +2060,7 @@ class lroc_two_tests;
       "two_merge_reset_b":   begin lroc_two_merge_reset t = new(name, CHIP_B); return t; end
       "two_merge_reset_a":   begin lroc_two_merge_reset t = new(name, CHIP_A); return t; end
       "two_merge_slip":      begin lroc_two_merge_slip t = new; return t; end
+      "two_merge_slip_spec": begin lroc_two_merge_slip_spec t = new; return t; end
       "two_merge_forward":   begin lroc_two_merge_forward t = new; return t; end
       default:             return null;
     endcase
