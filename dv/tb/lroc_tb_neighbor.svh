@@ -42,6 +42,7 @@ class lroc_nbr_gap;
   int       fault_rule  = 0;
   bit       repeats     = 1'b0;
   bit       optional    = 1'b0;
+  int       garbage_seen = 0;
   int       breaks      = 0;
   int       lost_seen   = 0;
 
@@ -538,6 +539,7 @@ class lroc_neighbor;
     g.resume_max = slot + 480;
     g.last_fault = slot;
     g.garbage    = 8;
+    g.repeats    = 1'b1;
     if (what == "gearbox restart") restart_due = 1'b1;
     else lroc_deser_ctl::slips.push_back(slip);
     return g;
@@ -623,6 +625,12 @@ class lroc_neighbor;
         causes  = b.payload[`LROC_BRK_CAUSE];
         dropped = b.payload[`LROC_BRK_DROPPED];
         breaks++;
+        // Blocks forwarded at a stale boundary end a gap, so the next invalid
+        // header there begins another one with a break block of its own.
+        if (in_gap && cur.repeats) begin
+          cur.breaks++;
+          continue;
+        end
         if (in_gap) begin
           lroc_report::error($sformatf("second break block (causes %b) in the gap of %s",
                                        causes, cur.what));
@@ -673,11 +681,20 @@ class lroc_neighbor;
                                       b.header, b.payload, b.crossing, gaps[g].what));
           continue;
         end
+        if (in_gap && cur.garbage > cur.garbage_seen) begin
+          cur.garbage_seen++;
+          garbage++;
+          lroc_report::info($sformatf("block %b %h forwarded at crossing %0d in the gap of %s was never sent",
+                                      b.header, b.payload, b.crossing, cur.what));
+          continue;
+        end
         lroc_report::error($sformatf("forwarded block %b %h at crossing %0d was not sent next (next sent slot %0d)",
                                      b.header, b.payload, b.crossing,
                                      (p < fw.size()) ? sent[fw[p]].slot : -1));
         continue;
       end
+      lroc_report::debug($sformatf("neighbor slot %0d (sent in crossing %0d) forwarded at crossing %0d",
+                                   sent[fw[j]].slot, sent[fw[j]].crossing, b.crossing));
       if (pending_garbage > 0)
         lroc_report::error($sformatf("%0d unsent blocks forwarded without a break block after them",
                                      pending_garbage));

@@ -269,14 +269,16 @@ class lroc_test_merge_bound extends lroc_merge_test;
     wait_until = forward_at + 100;
   endfunction
 
-  // The events end within the run, and fillers take its remaining slots.
+  // The events of the first two runs end within them, and fillers take their
+  // remaining slots. The long run holds events throughout, so that losses
+  // cut events, and the rest of them follow after it.
   virtual function void scenario(int n);
     case (step)
       0: begin
         lroc_report::info($sformatf("run of %0d non-idle slots", runs[run]));
         nbr.service_on = 1'b1;
         nbr.run_left   = runs[run];
-        nbr.add_events(55, n);
+        nbr.add_events((runs[run] == LONG_RUN) ? 120 : 55, n);
         run_first = nbr.slot + 2;
         if (run > 0) begin
           full[run]          = nbr.full_gap(run_first, run_first + runs[run] + 4, -1);
@@ -287,7 +289,7 @@ class lroc_test_merge_bound extends lroc_merge_test;
       1: if (nbr.run_left == 0) begin
         if (run > 0) full[run].first_max = nbr.slot - 1;
         nbr.service_on = 1'b0;
-        expect_true(nbr.queue.size() == 0, "events of the run left over");
+        expect_true(nbr.queue.size() == 0 || runs[run] == LONG_RUN, "events of the run left over");
         wait_until = n + 600;
         step       = 2;
       end
