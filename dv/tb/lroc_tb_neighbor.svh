@@ -109,6 +109,7 @@ class lroc_neighbor;
   lroc_nbr_block     sent[$];
   lroc_nbr_event     events[$];
   lroc_nbr_gap       gaps[$];
+  longint            unqualified[$];
   int                evcnt         = 0;
   int                filler_count  = 0;
   int                control_count = 0;
@@ -140,6 +141,7 @@ class lroc_neighbor;
   function bit [31:0] word(int n);
     now = n;
     if (!active) return 32'h0;
+    if (first_slot.size() == 0) unqualified.push_back(slot);
     if (restart_due) restart();
     if (fill && queue.size() == 0) void'(add_event(make_event(n)));
     first_slot[n] = slot;
@@ -162,6 +164,7 @@ class lroc_neighbor;
     end
     tx          = new;
     restart_due = 1'b0;
+    unqualified.push_back(slot - 1);
   endfunction
 
   // A run of run_left slots is sent without idle blocks, and nothing but idle
@@ -206,6 +209,7 @@ class lroc_neighbor;
     g = b.gap;
     if (g.first_min < 0) g.first_min = b.slot;
     g.last_fault = b.slot;
+    if (g.fault_rule != 0) unqualified.push_back(b.slot);
     case (g.fault_rule)
       FAULT_HDR: begin
         g.resume_min = b.slot + 64;
@@ -695,6 +699,7 @@ class lroc_neighbor;
       end
       lroc_report::debug($sformatf("neighbor slot %0d (sent in crossing %0d) forwarded at crossing %0d",
                                    sent[fw[j]].slot, sent[fw[j]].crossing, b.crossing));
+      check_qualified(sent[fw[j]], b.crossing);
       if (pending_garbage > 0)
         lroc_report::error($sformatf("%0d unsent blocks forwarded without a break block after them",
                                      pending_garbage));
@@ -745,6 +750,18 @@ class lroc_neighbor;
     if (p < fw.size())
       lroc_report::error($sformatf("%0d blocks of chip %0d from slot %0d never forwarded",
                                    fw.size() - p, chip, sent[fw[p]].slot));
+  endfunction
+
+  // A block is qualified only when it and the 63 blocks before it had valid
+  // headers, so none of the 63 slots before it may hold an invalid header, the
+  // start of the stream or a block cut by a gearbox restart.
+  function void check_qualified(lroc_nbr_block b, int crossing);
+    foreach (unqualified[k]) begin
+      if (unqualified[k] <= b.slot && b.slot - unqualified[k] < 64)
+        lroc_report::error($sformatf("block of slot %0d (sent in crossing %0d) forwarded at crossing %0d, %0d slots after the unqualifying slot %0d",
+                                     b.slot, b.crossing, crossing, b.slot - unqualified[k],
+                                     unqualified[k]));
+    end
   endfunction
 
   // Every event whose blocks were all forwarded with no break block between
