@@ -21,7 +21,6 @@ virtual class lroc_merge_test extends lroc_services_test;
   int           read_at[$];
   int           read_address[$];
   string        read_label[$];
-  int           expect_full  = 0;
 
   // live view of the forwarded stream
   int           foreign_seen = 0;
