@@ -42,6 +42,7 @@ class lroc_nbr_gap;
   int       fault_rule  = 0;
   bit       repeats     = 1'b0;
   bit       optional    = 1'b0;
+  int       garbage_seen = 0;
   int       breaks      = 0;
   int       lost_seen   = 0;
 
@@ -108,6 +109,7 @@ class lroc_neighbor;
   lroc_nbr_block     sent[$];
   lroc_nbr_event     events[$];
   lroc_nbr_gap       gaps[$];
+  longint            unqualified[$];
   int                evcnt         = 0;
   int                filler_count  = 0;
   int                control_count = 0;
@@ -139,6 +141,7 @@ class lroc_neighbor;
   function bit [31:0] word(int n);
     now = n;
     if (!active) return 32'h0;
+    if (first_slot.size() == 0) unqualified.push_back(slot);
     if (restart_due) restart();
     if (fill && queue.size() == 0) void'(add_event(make_event(n)));
     first_slot[n] = slot;
@@ -161,6 +164,7 @@ class lroc_neighbor;
     end
     tx          = new;
     restart_due = 1'b0;
+    unqualified.push_back(slot - 1);
   endfunction
 
   // A run of run_left slots is sent without idle blocks, and nothing but idle
@@ -205,6 +209,7 @@ class lroc_neighbor;
     g = b.gap;
     if (g.first_min < 0) g.first_min = b.slot;
     g.last_fault = b.slot;
+    if (g.fault_rule != 0) unqualified.push_back(b.slot);
     case (g.fault_rule)
       FAULT_HDR: begin
         g.resume_min = b.slot + 64;
@@ -538,6 +543,7 @@ class lroc_neighbor;
     g.resume_max = slot + 480;
     g.last_fault = slot;
     g.garbage    = 8;
+    g.repeats    = 1'b1;
     if (what == "gearbox restart") restart_due = 1'b1;
     else lroc_deser_ctl::slips.push_back(slip);
     return g;
@@ -623,6 +629,12 @@ class lroc_neighbor;
         causes  = b.payload[`LROC_BRK_CAUSE];
         dropped = b.payload[`LROC_BRK_DROPPED];
         breaks++;
+        // Blocks forwarded at a stale boundary end a gap, so the next invalid
+        // header there begins another one with a break block of its own.
+        if (in_gap && cur.repeats) begin
+          cur.breaks++;
+          continue;
+        end
         if (in_gap) begin
           lroc_report::error($sformatf("second break block (causes %b) in the gap of %s",
                                        causes, cur.what));
@@ -673,11 +685,21 @@ class lroc_neighbor;
                                       b.header, b.payload, b.crossing, gaps[g].what));
           continue;
         end
+        if (in_gap && cur.garbage > cur.garbage_seen) begin
+          cur.garbage_seen++;
+          garbage++;
+          lroc_report::info($sformatf("block %b %h forwarded at crossing %0d in the gap of %s was never sent",
+                                      b.header, b.payload, b.crossing, cur.what));
+          continue;
+        end
         lroc_report::error($sformatf("forwarded block %b %h at crossing %0d was not sent next (next sent slot %0d)",
                                      b.header, b.payload, b.crossing,
                                      (p < fw.size()) ? sent[fw[p]].slot : -1));
         continue;
       end
+      lroc_report::debug($sformatf("neighbor slot %0d (sent in crossing %0d) forwarded at crossing %0d",
+                                   sent[fw[j]].slot, sent[fw[j]].crossing, b.crossing));
+      check_qualified(sent[fw[j]], b.crossing);
       if (pending_garbage > 0)
         lroc_report::error($sformatf("%0d unsent blocks forwarded without a break block after them",
                                      pending_garbage));
@@ -728,6 +750,18 @@ class lroc_neighbor;
     if (p < fw.size())
       lroc_report::error($sformatf("%0d blocks of chip %0d from slot %0d never forwarded",
                                    fw.size() - p, chip, sent[fw[p]].slot));
+  endfunction
+
+  // A block is qualified only when it and the 63 blocks before it had valid
+  // headers, so none of the 63 slots before it may hold an invalid header, the
+  // start of the stream or a block cut by a gearbox restart.
+  function void check_qualified(lroc_nbr_block b, int crossing);
+    foreach (unqualified[k]) begin
+      if (unqualified[k] <= b.slot && b.slot - unqualified[k] < 64)
+        lroc_report::error($sformatf("block of slot %0d (sent in crossing %0d) forwarded at crossing %0d, %0d slots after the unqualifying slot %0d",
+                                     b.slot, b.crossing, crossing, b.slot - unqualified[k],
+                                     unqualified[k]));
+    end
   endfunction
 
   // Every event whose blocks were all forwarded with no break block between
