@@ -899,12 +899,14 @@
         lane_hold = 1'b1;
         while (model.n_lost < SAT + 20) xings(100);
         hand(cnt_full == SAT, $sformatf("CNT_MRG_FULL %0d", cnt_full));
+        mix_idle();
         lane_hold = 1'b0;
-        wait_taken(DEPTH + 4);
+        wait_taken(DEPTH + 1);
         begin
           fwd_t b = last_break(from);
           hand(breaks_since(from) == 1 && dropped_of(b) == SAT, $sformatf(
-               "one break block with dropped count %0d", dropped_of(b)));
+               "one break block with dropped count %0d, %0d break blocks", dropped_of(b),
+               breaks_since(from)));
         end
       end
     endcase
