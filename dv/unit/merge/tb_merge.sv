@@ -1022,7 +1022,7 @@ module tb_merge;
       "block_types":     test_block_types();
       "own_id":          test_own_id();
       "queue_bound":     test_queue_bound();
-      "queue_beyond":    test_queue_bound(1'b1);
+      "queue_beyond":    test_queue_beyond();
       "full_gap":        test_full_gap();
       "forward_switch":  test_forward_switch();
       "reset_periph":    test_reset_periph();

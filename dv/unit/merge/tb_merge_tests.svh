@@ -469,10 +469,10 @@
   // Queue bound
   // ---------------------------------------------------------------------------
   // With lane 0's service share always waiting, bursts of forwardable blocks
-  // at the interface's bound of 38 + floor(7N/8) in every N slots lose
-  // nothing at any phase, and one block more at the worst phase loses exactly
-  // one. The phase of lane 0 to the neighbor's blocks is chosen by replaying
-  // lane 0 and the queue over the burst's decision cycles.
+  // at a bound of 38 + floor(7N/8) in every N slots lose nothing at any
+  // phase, and the shortest burst that loses at this stream's offset loses
+  // what the replay gives. The phase of lane 0 to the neighbor's blocks is
+  // chosen by replaying lane 0 and the queue over the burst's decision cycles.
   function automatic int decide_cycle(int k);
     longint g = rx_pos_of(k) + FRAME_BITS - 1;
     return int'(g / WORD_BITS) * PHASES + model.vis_lat - 1;
@@ -624,7 +624,7 @@
     end
   endfunction
 
-  task automatic test_queue_bound(bit beyond = 1'b0);
+  task automatic test_queue_bound();
     int most;
     int first_loss;
     int bound = DEPTH - 2;
@@ -653,12 +653,6 @@
     end
     $display("replay: a burst of %0d loses at most %0d, the shortest burst that loses has %0d blocks",
              n_bound + 1, most, first_loss);
-    if (beyond) begin
-      hand(most == 1, $sformatf("replay: a burst of %0d, one beyond the bound, loses %0d at the worst phase",
-                                n_bound + 1, most));
-      burst(n_bound + 1, 1);
-      return;
-    end
     burst(n_bound, 0);
     burst(first_loss, -1);
     burst(n_bound, 0);
@@ -675,6 +669,254 @@
       pass_block(k0 + 1499, 2);
       drain();
       hand(model.n_lost == lost0, $sformatf("bounded random stream: %0d lost", model.n_lost - lost0));
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Beyond the queue bound
+  // ---------------------------------------------------------------------------
+  // The interface's bound of 38 + floor((7N + 2) / 8) forwardable blocks in
+  // every N slots is exact. A burst of n_bound blocks, the longest within it,
+  // loses nothing at any phase, and one block more loses exactly one at the
+  // worst phase. The phase is searched on lane 0 and the queue alone, over the
+  // burst's first bit 0 to 65 bits into a reference word, lane 0's fill at
+  // that word's crossing (the 33 positions of its pick pattern, even fills
+  // from 0 to 64) and the slot that its service share takes next (8). The
+  // design runs both bursts at the worst phase, and the longer one again at a
+  // losing phase with another start bit.
+
+  // blocks replayed past the bound in search of the shortest burst that loses
+  localparam int BEYOND_SPAN = 24;
+
+  // decision cycles of n blocks whose first bit is 'start' bits into crossing 0
+  function automatic void burst_decisions(int start, int n, ref int rel[$]);
+    rel.delete();
+    for (int i = 0; i < n; i++)
+      rel.push_back(((start + i * FRAME_BITS + FRAME_BITS - 1) / WORD_BITS) * PHASES +
+                    model.vis_lat - 1);
+  endfunction
+
+  // Queue and lane 0 over blocks decided in the cycles rel, counted from
+  // crossing 0, in whose phase 0 lane 0 has the fill given and its service
+  // share is svc_ago slots past. A take frees its entry before a block decided
+  // in its cycle, and a waiting break block takes the entry freed. With
+  // stop set it returns at the first loss.
+  function automatic void queue_replay(int rel[$], int fill0, int svc_ago, bit stop,
+                                       output int lost, output int first_loss,
+                                       output int dropped, output int peak);
+    int vis[$];
+    int fill = fill0;
+    int slot = 0;
+    int svc_last = -svc_ago;
+    int bi = 0;
+    int gaps = 0;
+    bit gap = 1'b0;
+    bit brk_wait = 1'b0;
+    lost = 0;
+    first_loss = -1;
+    dropped = 0;
+    peak = 0;
+    for (int x = 0; bi < rel.size() || vis.size() > 0; x++) begin
+      int pick = x * PHASES + PICK_PHASE;
+      for (int part = 0; part < 2; part++) begin
+        int limit = part == 0 ? pick : (x + 1) * PHASES;
+        if (part == 1 && fill < WORD_BITS) begin
+          slot++;
+          if (slot - svc_last >= SVC_WINDOW) svc_last = slot;
+          else if (vis.size() > 0 && vis[0] <= pick) begin
+            void'(vis.pop_front());
+            if (brk_wait) begin
+              vis.push_back(pick + 1);
+              brk_wait = 1'b0;
+            end
+          end
+          fill += FRAME_BITS;
+        end
+        while (bi < rel.size() && rel[bi] < limit) begin
+          if (!brk_wait && vis.size() < DEPTH) begin
+            vis.push_back(rel[bi] + 1);
+            gap = 1'b0;
+          end else begin
+            lost++;
+            if (first_loss < 0) first_loss = bi;
+            if (stop) return;
+            if (!gap) begin
+              gap = 1'b1;
+              brk_wait = 1'b1;
+              gaps++;
+            end
+            if (brk_wait && gaps == 1) dropped++;
+          end
+          bi++;
+        end
+        if (vis.size() > peak) peak = vis.size();
+      end
+      fill = fill >= WORD_BITS ? fill - WORD_BITS : 0;
+    end
+  endfunction
+
+  // The first block from plan_from(6) whose decisions fall in the cycles rel
+  // counted from a crossing still ahead, and that crossing. Starts one bit
+  // apart at an even and odd offset end their blocks in the same words, so the
+  // stream as locked meets every phase searched.
+  function automatic int place_burst(int rel[$], output int c_ref);
+    int first = plan_from(6);
+    for (int k = first; k < first + 4 * UNLOCK_WINDOW; k++) begin
+      int d0 = decide_cycle(k);
+      bit ok = 1'b1;
+      if ((d0 - rel[0]) % PHASES != 0) continue;
+      c_ref = (d0 - rel[0]) / PHASES;
+      if (c_ref <= now) continue;
+      for (int i = 1; i < rel.size() && ok; i++)
+        ok = decide_cycle(k + i) - c_ref * PHASES == rel[i];
+      if (ok) return k;
+    end
+    c_ref = -1;
+    return -1;
+  endfunction
+
+  // A burst of forwardable blocks decided in the cycles rel from the crossing
+  // where lane 0 is set to the fill and service slot given, checked against
+  // the losses, the first block lost and the break's dropped count expected.
+  task automatic burst_at(int rel[$], int fill, int svc_ago, int want_lost, int want_first,
+                          int want_dropped);
+    int n = rel.size();
+    int k0;
+    int c_ref;
+    int lost0;
+    int full0;
+    int from;
+    int sent = 0;
+    drain();
+    xings(4);
+    lost0 = model.n_lost;
+    full0 = cnt_full;
+    from = fwd_log.size();
+    k0 = place_burst(rel, c_ref);
+    hand(k0 >= 0, $sformatf("stimulus: a start for the burst of %0d at the phase searched", n));
+    if (k0 < 0) return;
+    nb_ensure(k0 - 1);
+    plan_run(k0, n, spec(K_DATA));
+    while (!(now == c_ref && phase == 0)) cyc();
+    lane_phase(fill, svc_ago);
+    $display("burst of %0d from block %0d, crossing %0d: lane fill %0d, service %0d slots ago",
+             n, k0, c_ref, fill, svc_ago);
+    pass_block(k0 + n - 1, 2);
+    drain();
+    xings(10);
+
+    for (int i = 0; i < n; i++) sent += forwarded(k0 + i);
+    hand(sent == n - want_lost, $sformatf("burst of %0d: %0d blocks forwarded, expected %0d", n,
+                                          sent, n - want_lost));
+    if (want_first >= 0)
+      hand(!forwarded(k0 + want_first), $sformatf("burst of %0d: block %0d of the burst lost", n,
+                                                  want_first));
+    hand(model.n_lost - lost0 == want_lost, $sformatf(
+         "burst of %0d: the model lost %0d blocks, expected %0d", n, model.n_lost - lost0,
+         want_lost));
+    hand(cnt_full - full0 == want_lost, $sformatf("burst of %0d: CNT_MRG_FULL rose by %0d, expected %0d",
+                                                  n, cnt_full - full0, want_lost));
+    hand(breaks_since(from) == (want_lost > 0), $sformatf("burst of %0d: %0d break blocks", n,
+                                                          breaks_since(from)));
+    if (want_lost > 0 && breaks_since(from) > 0) begin
+      fwd_t b = last_break(from);
+      hand(causes_of(b) == 6'(1 << CAUSE_FULL), $sformatf("burst of %0d: break causes %b", n,
+                                                           causes_of(b)));
+      hand(dropped_of(b) == want_dropped, $sformatf("burst of %0d: break dropped count %0d, expected %0d",
+                                                    n, dropped_of(b), want_dropped));
+    end
+  endtask
+
+  task automatic test_queue_beyond();
+    int bound = DEPTH - 2;
+    int n_bound = 1;
+    int n_beyond;
+    int n_long;
+    int rel[$];
+    int shortest;
+    int n_phases = 0;
+    int n_losing = 0;
+    int best_start = 0;
+    int best_fill = 0;
+    int best_svc = 0;
+    int other_start = -1;
+    int other_fill = 0;
+    int other_svc = 0;
+    int lost;
+    int first;
+    int dropped;
+    int peak;
+
+    // the longest burst within the bound: n <= 38 + floor((7n + 2) / 8)
+    while (n_bound + 1 <= bound + (7 * (n_bound + 1) + 2) / 8) n_bound++;
+    n_beyond = n_bound + 1;
+    n_long = n_beyond + BEYOND_SPAN;
+    $display("bound burst %0d blocks", n_bound);
+
+    mix_forwardable();
+    svc_mode = SVC_FULL;
+    bring_up();
+    mix_idle();
+    drain();
+
+    // search, keeping the phase that loses first
+    shortest = n_long + 1;
+    for (int start = 0; start < FRAME_BITS; start++) begin
+      burst_decisions(start, n_long, rel);
+      for (int fill = 0; fill < FRAME_BITS; fill += 2)
+        for (int s = 0; s < SVC_WINDOW; s++) begin
+          queue_replay(rel, fill, s, 1'b1, lost, first, dropped, peak);
+          n_phases++;
+          if (first == n_beyond - 1) begin
+            n_losing++;
+            if (start != best_start) begin
+              other_start = start;
+              other_fill = fill;
+              other_svc = s;
+            end
+          end
+          if (first >= 0 && first + 1 < shortest) begin
+            shortest = first + 1;
+            best_start = start;
+            best_fill = fill;
+            best_svc = s;
+          end
+        end
+    end
+    $display("replay: %0d phases, the shortest burst that loses has %0d blocks, %0d phases lose with %0d",
+             n_phases, shortest, n_losing, n_beyond);
+    $display("worst phase: first bit %0d bits into the reference word, lane fill %0d, service %0d slots ago",
+             best_start, best_fill, best_svc);
+    hand(shortest > n_bound, $sformatf("replay: a burst of %0d loses at some phase", n_bound));
+    hand(shortest == n_beyond, $sformatf(
+         "replay: the shortest burst that loses has %0d blocks, the interface gives %0d", shortest,
+         n_beyond));
+
+    // the longest burst within the bound at the worst phase
+    burst_decisions(best_start, n_bound, rel);
+    queue_replay(rel, best_fill, best_svc, 1'b0, lost, first, dropped, peak);
+    $display("replay: a burst of %0d at the worst phase loses %0d, peak %0d", n_bound, lost, peak);
+    hand(peak == DEPTH, $sformatf("replay: a burst of %0d fills the queue at the worst phase, peak %0d",
+                                  n_bound, peak));
+    burst_at(rel, best_fill, best_svc, 0, -1, 0);
+
+    // one block more at the same phase
+    burst_decisions(best_start, n_beyond, rel);
+    queue_replay(rel, best_fill, best_svc, 1'b0, lost, first, dropped, peak);
+    $display("replay: a burst of %0d at the worst phase loses %0d, block %0d first, dropped count %0d",
+             n_beyond, lost, first, dropped);
+    hand(lost == 1 && dropped == 1, $sformatf(
+         "replay: a burst of %0d loses %0d with dropped count %0d at the worst phase", n_beyond,
+         lost, dropped));
+    burst_at(rel, best_fill, best_svc, 1, first, 1);
+
+    // the same at the last losing phase with another start bit
+    if (other_start >= 0) begin
+      burst_decisions(other_start, n_beyond, rel);
+      queue_replay(rel, other_fill, other_svc, 1'b0, lost, first, dropped, peak);
+      $display("other losing phase: first bit %0d, lane fill %0d, service %0d slots ago, %0d lost",
+               other_start, other_fill, other_svc, lost);
+      burst_at(rel, other_fill, other_svc, lost, first, dropped);
     end
   endtask
 
