@@ -1498,6 +1498,30 @@ of CPU time (``BUILD_TIMEOUT``), so waiting for slots or other load is not count
 stopped only at twice the limit, against a hang. A build stopped by a limit fails all its tests. The runner writes
 each compiled file's times to ``objects.txt`` in the build folder.
 
+A unit bench with less than 4 MB of C++, or less than 16 MB at ``-O0``, is compiled as one file
+(``VM_PARALLEL_BUILDS=0``), with its run-once code at ``OPT_FAST``. Its few files then no longer pay
+for building and loading the two precompiled headers, and at ``-O0`` the headers are parsed once.
+The core column bench and the top-level models keep their file groups, and the trigger table bench
+(10 MB at ``-Os``) took 101 s as one file against 84 s in groups. The ten builds of the command
+decoder, region, tree, luminosity, luminosity sum, service, event builder and monitoring benches
+and their 99 Verilator runs were made before and after the change, side by side, each on two cores
+of the loaded 8-core machine. The logs were the same but for run times, and so was the coverage
+data. The following table lists the CPU times.
+
+======================================= ============ ===========
+Builds and runs                         Before (s)   After (s)
+======================================= ============ ===========
+Event builder bench                     34.8         19.1
+Event builder bench at two columns      31.3         11.9
+Luminosity unit bench                   61.7         49.7
+Region bench                            31.7         22.8
+Command decoder bench                   38.9         32.8
+Monitoring bench                        24.8         18.7
+Tree unit bench                         30.5         26.3
+All ten builds                          264.8        192.0
+Their 99 runs                           163.0        156.4
+======================================= ============ ===========
+
 9.2 Full-matrix runs
 --------------------
 

@@ -125,6 +125,14 @@ split_function=3000
 output_groups=32
 export split_statements split_function output_groups file_limit
 
+# A model with less C++ than this is compiled as one file, and one built at
+# OPT_FAST=-O0 with less than four times as much, so that its few files do not
+# pay for building and loading the two precompiled headers. The code that runs
+# once is then compiled at OPT_FAST as well. Larger models at -Os or -O1 took
+# longer as one file.
+single_bytes=4000000
+export single_bytes
+
 # Verilator's hierarchical makefile gives each block's verilation as one rule
 # with two targets, so a parallel make can verilate a block twice at once into
 # one folder and archive its library half-written. The blocks are verilated by
@@ -228,8 +236,11 @@ compile_steps() {
     make -C "$dir" -f "V${top}_hier.mk" -s --no-print-directory -j "$jobs" \
       OPT_SLOW=-O0 OBJCACHE="$wrap" "$@" hier_build
   else
+    local whole=() limit=$single_bytes
+    [[ " $* " != *" OPT_FAST=-O0 "* ]] || limit=$((4 * single_bytes))
+    (($(cat "$dir/V$top"*.cpp | wc -c) >= limit)) || whole=(VM_PARALLEL_BUILDS=0)
     make -C "$dir" -f "V${top}.mk" -s --no-print-directory -j "$jobs" \
-      OPT_SLOW=-O0 OBJCACHE="$wrap" "$@"
+      OPT_SLOW=-O0 OBJCACHE="$wrap" "${whole[@]}" "$@"
   fi
 }
 export -f verilate_steps compile_steps runtime_objects
