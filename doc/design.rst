@@ -1481,7 +1481,17 @@ took the two-column model's compile from 907 s to 461 s of CPU time. The two-col
 models are joined into 8 groups instead, because each of their files loads the model's precompiled
 header of about 140 MB, at about 0.8 s of CPU time a file. Built and run side by side with the 32
 groups, the two-chip build took 248 s instead of 331 s and the two-column build 195 s instead of
-261 s, with the same logs and the same coverage data, and their runs took no longer. The run-time code is compiled at
+261 s, with the same logs and the same coverage data, and their runs took no longer. The
+full-matrix model is joined into 8 groups as well. At 32 groups Verilator joined none of the files
+of the core column bench, the trigger table bench or the full-matrix model's block, and at 8 it
+still left those of the block and of the trigger table bench apart. Built side by side with five of its runs (``top_smoke``,
+``top_single_hits``, ``top_random_traffic``, ``target_overflow`` and
+``target_first_block_auto1``), the full-matrix build took 234.6 s of CPU time instead of 284.0 s,
+with the same logs. The two binaries then ran ``target_overflow`` four times side by side, in 65.8 s
+of CPU time on average with the groups and 67.0 s without, and under callgrind ``top_smoke`` ran
+8.677 and 8.678 billion instructions, so the runs are as fast as before.
+The core column bench joined into 8 groups built in 307.8 s instead of 320.7 s, which its twelve runs
+(127.2 s against 120.7 s) did not clearly keep, so it stays at 32. The run-time code is compiled at
 the build's ``OPT_FAST`` (``-O1`` for the two-column model, whose runs take about ten times as long
 at ``-O0``, and for the core column bench, whose build took 287 s instead of 317 s and its twelve
 runs 130 s instead of 159 s against the default ``-Os``, side by side), and the code that runs once at ``-O0``. The monitoring and event builder benches,
