@@ -1490,8 +1490,10 @@ still left those of the block and of the trigger table bench apart. Built side b
 with the same logs. The two binaries then ran ``target_overflow`` four times side by side, in 65.8 s
 of CPU time on average with the groups and 67.0 s without, and under callgrind ``top_smoke`` ran
 8.677 and 8.678 billion instructions, so the runs are as fast as before.
-The core column bench joined into 8 groups built in 307.8 s instead of 320.7 s, which its twelve runs
-(127.2 s against 120.7 s) did not clearly keep, so it stays at 32. The run-time code is compiled at
+The core column bench is joined into 8 groups too. Its build took 307.8 s instead of 320.7 s and
+263.0 s instead of 288.6 s in two pairs, and its twelve runs in the first pair gave the same logs
+and coverage data. Under callgrind 300 crossings of ``ccol_random_1`` ran 15.426 and 15.425 billion instructions with
+and without the groups. The run-time code is compiled at
 the build's ``OPT_FAST`` (``-O1`` for the two-column model, whose runs take about ten times as long
 at ``-O0``, and for the core column bench, whose build took 287 s instead of 317 s and its twelve
 runs 130 s instead of 159 s against the default ``-Os``, side by side), and the code that runs once at ``-O0``. The monitoring and event builder benches,
