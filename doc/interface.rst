@@ -1392,8 +1392,9 @@ new alignment show valid headers by chance, each with a probability of one half,
 two blocks with corrupted payloads reach the classification before the first invalid header. Those
 that read as idle, unknown types or this chip's ID are dropped as any such block is, and the others
 are forwarded. A dropped one begins a gap, and the next forwarded one ends it, so a slip can give
-more than one break block. The first invalid header always begins a gap, so every corrupted block is
-followed by a break block before the neighbor's next block at the right alignment, and a receiver that
+more than one break block. The first invalid header begins a gap unless a dropped corrupted block has
+begun one already, and in that case it adds no break block. Either way every corrupted block that is
+forwarded is followed by a break block before the neighbor's next block at the right alignment, and a receiver that
 discards the partial event at each break discards the corrupted data blocks with it. A corrupted
 block that reads as a service block of the neighbor is not discarded this way.
 
