@@ -1574,7 +1574,19 @@ took the two-column model's compile from 907 s to 461 s of CPU time. The two-col
 models are joined into 8 groups instead, because each of their files loads the model's precompiled
 header of about 140 MB, at about 0.8 s of CPU time a file. Built and run side by side with the 32
 groups, the two-chip build took 248 s instead of 331 s and the two-column build 195 s instead of
-261 s, with the same logs and the same coverage data, and their runs took no longer. The run-time code is compiled at
+261 s, with the same logs and the same coverage data, and their runs took no longer. The
+full-matrix model is joined into 8 groups as well. At 32 groups Verilator joined none of the files
+of the core column bench, the trigger table bench or the full-matrix model's block, and at 8 it
+still left those of the block and of the trigger table bench apart. Built side by side with five of its runs (``top_smoke``,
+``top_single_hits``, ``top_random_traffic``, ``target_overflow`` and
+``target_first_block_auto1``), the full-matrix build took 234.6 s of CPU time instead of 284.0 s,
+with the same logs. The two binaries then ran ``target_overflow`` four times side by side, in 65.8 s
+of CPU time on average with the groups and 67.0 s without, and under callgrind ``top_smoke`` ran
+8.677 and 8.678 billion instructions, so the runs are as fast as before.
+The core column bench is joined into 8 groups too. Its build took 307.8 s instead of 320.7 s and
+263.0 s instead of 288.6 s in two pairs, and its twelve runs in the first pair gave the same logs
+and coverage data. Under callgrind 300 crossings of ``ccol_random_1`` ran 15.426 and 15.425 billion instructions with
+and without the groups. The run-time code is compiled at
 the build's ``OPT_FAST`` (``-O1`` for the two-column model, whose runs take about ten times as long
 at ``-O0``, and for the core column bench, whose build took 287 s instead of 317 s and its twelve
 runs 130 s instead of 159 s against the default ``-Os``, side by side), and the code that runs once at ``-O0``. The monitoring and event builder benches,
@@ -1590,6 +1602,30 @@ limit of 300 s of CPU time (``FILE_TIMEOUT``), and the verilation and the compil
 of CPU time (``BUILD_TIMEOUT``), so waiting for slots or other load is not counted. Wall time is
 stopped only at twice the limit, against a hang. A build stopped by a limit fails all its tests. The runner writes
 each compiled file's times to ``objects.txt`` in the build folder.
+
+A unit bench with less than 4 MB of C++, or less than 16 MB at ``-O0``, is compiled as one file
+(``VM_PARALLEL_BUILDS=0``), with its run-once code at ``OPT_FAST``. Its few files then no longer pay
+for building and loading the two precompiled headers, and at ``-O0`` the headers are parsed once.
+The core column bench and the top-level models keep their file groups, and the trigger table bench
+(10 MB at ``-Os``) took 101 s as one file against 84 s in groups. The ten builds of the command
+decoder, region, tree, luminosity, luminosity sum, service, event builder and monitoring benches
+and their 99 Verilator runs were made before and after the change, side by side, each on two cores
+of the loaded 8-core machine. The logs were the same but for run times, and so was the coverage
+data. The following table lists the CPU times.
+
+======================================= ============ ===========
+Builds and runs                         Before (s)   After (s)
+======================================= ============ ===========
+Event builder bench                     34.8         19.1
+Event builder bench at two columns      31.3         11.9
+Luminosity unit bench                   61.7         49.7
+Region bench                            31.7         22.8
+Command decoder bench                   38.9         32.8
+Monitoring bench                        24.8         18.7
+Tree unit bench                         30.5         26.3
+All ten builds                          264.8        192.0
+Their 99 runs                           163.0        156.4
+======================================= ============ ===========
 
 9.2 Full-matrix runs
 --------------------
