@@ -1587,7 +1587,8 @@ endclass
 // A block that chip A forwards and chip B never sent is corrupted. Around each
 // slip such blocks may be forwarded, each followed by a break block before
 // B's next genuine block, and the last break before forwarding resumes
-// carries the invalid-header cause. A receiver model on merge_i gives the
+// carries the invalid-header cause unless a dropped corrupted block began the
+// gap in which the first invalid header came. A receiver model on merge_i gives the
 // corrupted blocks exactly, with the breaks and the unknown-type and own-ID
 // counts that they cause.
 //
@@ -1779,7 +1780,7 @@ class lroc_two_merge_slip_spec extends lroc_two_merge_test;
         lroc_report::error($sformatf(
             "after %s a corrupted block was forwarded with no break block before B's block %0d in crossing %0d",
             r.what(), number, block.crossing));
-      if (!(r.last_causes >> `LROC_CAUSE_HEADER & 1))
+      if (!r.gap_open_at_header && !(r.last_causes >> `LROC_CAUSE_HEADER & 1))
         lroc_report::error($sformatf(
             "after %s the last break block before B's block %0d has causes %b, without the invalid-header cause",
             r.what(), number, 6'(r.last_causes)));
@@ -1850,13 +1851,14 @@ class lroc_two_merge_slip_spec extends lroc_two_merge_test;
       r.model_state = lroc_slip_record::CORRUPT;
     end
 
-    // The first invalid header begins a gap even inside one that a dropped
-    // corrupted block began, as the slip rules of the gap section state.
+    // The first invalid header begins a gap with its own break block, unless
+    // a dropped corrupted block has begun one already.
     if (r != null) begin
       if (!c.valid) begin
         r.invalid_at         = c.block.position;
         r.gap_open_at_header = r.in_gap;
-        r.predicted.push_back(lroc_slip_record::break_text(1 << `LROC_CAUSE_HEADER, 1));
+        if (!r.in_gap)
+          r.predicted.push_back(lroc_slip_record::break_text(1 << `LROC_CAUSE_HEADER, 1));
         r.model_state        = lroc_slip_record::DONE;
         return;
       end
