@@ -229,3 +229,39 @@ released interface as well. The findings are numbered on from the luminosity rev
      - low
      - The ID is taken at the end of a periphery reset into a majority-voted register with write-back, and its corrections are counted (interface 4.5, 9.1).
      - ``two_chip_id_upset`` (one copy upset while a write to the other chip is compared, and under traffic), ``top2_chip_id_upset``, and ``make netlist-upset``, which upsets one copy of the chip ID on the synthesized netlist.
+
+1.6 Merging input review
+------------------------
+
+The plan of the merging input was reviewed in the same way before its design work, with the released
+interface as well. The findings are numbered on from the chip-ID review and listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 3 30 7 30 30
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - 23
+     - B (ID 5) and A (ID 12) tagged, A forwarding B. B's periphery is reset, its tagged setting returns to 0, and its first untagged header block reads 1100 in bits 63:60, so the receiver appends it to chip 12's own stream. A legal write of the setting also switched the format inside a block held for ``PACK_HOLD``.
+     - high
+     - The tagged format is a strap, ``tagged_i``, taken at the end of a periphery reset into a voted register, so a chip's format never changes while it runs. ``FORWARD`` acts only on a tagged chip (interface 12.1, 12.4).
+     - ``two_merge_reset_b`` and ``two_merge_reset_a`` (B's and A's periphery resets in mid-traffic, every block of both chips decoded by ID and compared with their models).
+   * - 24
+     - The deserializer drops a word, or B restarts on a new word boundary after a short reset. A stays locked at the stale alignment for about 32 blocks and forwards about 8 random blocks with random IDs, some with A's own ID, which shifts A's round-robin merge at the receiver for good, and some with ``START`` set, which resume B at a phantom header.
+     - high
+     - A block is forwarded only when it and the 63 blocks before it had valid headers, so any invalid header stops forwarding for at least 64 blocks and begins a gap. A received block with this chip's own ID is dropped and counted (interface 12.2, 12.3).
+     - ``merge_*`` unit tests (a dropped and a repeated word, a short neighbor reset, own-ID blocks of every type, the 64-block qualification), ``two_merge_slip_spec`` (a dropped and a repeated word between two chips, with the corrupted blocks that interface 12.5 allows before each break) and ``top2_merge_headers``. ``two_merge_slip`` requires that no corrupted block is forwarded after a slip and is a listed known issue.
+   * - 25
+     - 62 triggers in 62 crossings, which busy allows. B sends about 186 tagged blocks back to back while A's luminosity readout takes every eighth slot, and a 16-block queue overflows near block 128 and drops one block in eight. Runs of 60 blocks with one idle between them overflow it in the third run.
+     - high
+     - The queue is sized from the exact bound, ``D - 2 + floor(7N/8)`` forwardable blocks in any ``N`` slots, with ``D = 40``, so that 64 events in flight at design occupancy with the neighbor's own service blocks never overflow it. The interface states the bound (interface 12.4).
+     - ``top2_merge_backlog`` (64 events back to back during A's luminosity readout, no loss), ``top2_merge_bound`` and the unit tests of the queue at its bound (no loss) and one block beyond it (one loss counted, one break).
+   * - 26
+     - Under the backlog of finding 25 each header follows the previous trailer, so ``START`` is set on about one event in 15, and after a break the receiver discards most of the 19 events that follow although seven in eight of their blocks arrived.
+     - high
+     - While tagged, the packer closes the block of each event's trailer at once, so every event begins a block with ``START`` set, and the cost is measured beside the untagged figure (interface 12.1).
+     - Resumption after every break in ``top2_merge_headers``, ``top2_merge_bound``, ``two_merge_slip_spec`` and ``two_merge_reset_b``, with each chip's events after the gap compared with its model, and the tagged event size of ``target_merge``.
