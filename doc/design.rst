@@ -1754,6 +1754,17 @@ machines: ``target_trailer`` of release 1.2 took 843 s on the slow machine and 2
 8-core machine of the README's figures, and ``ccol_random_1`` 192 s and 43 s. The README gives both
 figures of the pair and the scaled CPU time.
 
+The equivalence proofs of the planted faults matched only the unit's registers at first, so the
+wrapper's phase count and resets stood unmatched in almost every partition. Such a partition cannot
+close by induction, because the two copies of the phase count are unrelated in the induction step,
+and half of the partitions of the trigger-table proofs went on to ``abc pdr``, each in a process of
+its own. The m05, m49, m61 and m66 proofs now match the wrapper's registers too and add their logic
+only to the partitions that hold the fault's register (``dv/mutants/README.rst``). The four rows ran
+in 230.7 s of CPU time before and 54.2 s after (m05 from 87.7 s to 18.5 s and m66 from 88.4 s to
+24.3 s), each tree with ``MUTANT_JOBS=1 NPROC=1`` on a core of its own, side by side, with the same
+four verdict lines. Each new proof failed, as it should, against a fault of the same register that
+shows at the ports, and without the added wrapper logic.
+
 9.5 Target runs
 ---------------
 

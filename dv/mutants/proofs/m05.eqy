@@ -2,9 +2,10 @@
 # m05.eqy : trigger table with the m05 fault against the product
 # =============================================================================
 # Run from a folder where gold/ is the product and gate/ the mutated copy.
-# The table is cut to four tags. The busy flag that few_free_reg feeds is
-# left unmatched, so its partition holds both flags, the phase count and the
-# crossing-aligned reset.
+# The table is cut to four tags. The flag is left unmatched, so the partition
+# of the busy flag that it feeds holds both copies. The wrapper's phase count
+# and crossing-aligned reset are matched and added to that partition alone,
+# because every other partition is proved with them free, by induction.
 
 [gold]
 read_verilog -sv -D LROC_TAG_W=2 -D LROC_TAGS=4 -D LROC_BUSY_SLOTS=3 -I gold/rtl gold/rtl/lib/lroc_fifo.v gold/rtl/lib/lroc_ram.v gold/rtl/lroc_trig.v gold/rtl/lroc_trig_drain.v gold/rtl/lroc_trig_queue.v gold/rtl/lroc_trig_window.v gold/rtl/lroc_trig_timeout.v gold/dv/mutants/proofs/lroc_trig_eqtop.sv
@@ -59,8 +60,18 @@ gold-match req_err
 gold-match timeout
 gold-match evcnt
 gold-match next_tag
+gold-match started_reg
+gold-match phase_reg
+gold-match rst_per_reg
+gold-match rst_bx_reg
 gold-nomatch u_trig.few_free_reg
 gold-match u_trig.*_reg
+
+[partition *]
+amend started_reg u_trig.busy_reg
+amend phase_reg u_trig.busy_reg
+amend rst_per_reg u_trig.busy_reg
+amend rst_bx_reg u_trig.busy_reg
 
 [strategy sat]
 use sat

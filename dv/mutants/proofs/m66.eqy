@@ -3,10 +3,12 @@
 # =============================================================================
 # Run from a folder where gold/ is the product and gate/ the mutated copy.
 # The table is cut to four tags. The desync flag held for the release is
-# left unmatched with the trigger flags that the release is made from, so
-# the partitions that read them hold both copies, the phase count and the
-# crossing-aligned reset. The descriptor RAM is mapped to one register per
-# word, since its write data is compared only when a word is written.
+# left unmatched, so the descriptor words that read it hold both copies.
+# The trigger flags that the release is made from, the wrapper's phase count
+# and its crossing-aligned reset are matched and added to those partitions
+# alone, because every other partition is proved with them free, by
+# induction. The descriptor RAM is mapped to one register per word, since
+# its write data is compared only when a word is written.
 
 [gold]
 read_verilog -sv -D LROC_TAG_W=2 -D LROC_TAGS=4 -D LROC_BUSY_SLOTS=3 -I gold/rtl gold/rtl/lib/lroc_fifo.v gold/rtl/lib/lroc_ram.v gold/rtl/lroc_trig.v gold/rtl/lroc_trig_drain.v gold/rtl/lroc_trig_queue.v gold/rtl/lroc_trig_window.v gold/rtl/lroc_trig_timeout.v gold/dv/mutants/proofs/lroc_trig_eqtop.sv
@@ -63,12 +65,22 @@ gold-match req_err
 gold-match timeout
 gold-match evcnt
 gold-match next_tag
+gold-match started_reg
+gold-match phase_reg
+gold-match rst_per_reg
+gold-match rst_bx_reg
 gold-nomatch u_trig.desync_reg
-gold-nomatch u_trig.cmd_trig_reg
-gold-nomatch u_trig.inj_reg
-gold-nomatch u_trig.rel_reg
 gold-match u_trig.*_reg
 gold-match u_trig.*_reg[]
+
+[partition *]
+amend started_reg u_trig.u_queue.u_desc.mem_reg*
+amend phase_reg u_trig.u_queue.u_desc.mem_reg*
+amend rst_per_reg u_trig.u_queue.u_desc.mem_reg*
+amend rst_bx_reg u_trig.u_queue.u_desc.mem_reg*
+amend u_trig.cmd_trig_reg u_trig.u_queue.u_desc.mem_reg*
+amend u_trig.inj_reg u_trig.u_queue.u_desc.mem_reg*
+amend u_trig.rel_reg u_trig.u_queue.u_desc.mem_reg*
 
 [strategy sat]
 use sat
