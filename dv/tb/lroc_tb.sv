@@ -485,7 +485,7 @@ module lroc_tb;
   endtask
 `endif
 
-  // every selected bit of every selected copy at once
+  // every selected bit of every selected copy, started without waiting
   task automatic netlist_flip_copies(string unit, logic [2:0] copies, logic [15:0] mask);
     for (int copy = 0; copy < 3; copy++) begin
       for (int index = 0; index < 16; index++) begin
@@ -498,7 +498,6 @@ module lroc_tb;
         end
       end
     end
-    wait fork;
   endtask
 
 `define LROC_TB_FLIP_COPIES(UNIT) netlist_flip_copies(`"UNIT`", copies, mask);
@@ -576,6 +575,12 @@ module lroc_tb;
       end
       default: lroc_report::error($sformatf("no voted register at %h", upset.address));
     endcase
+`ifdef LROC_TB_NETLIST
+    // The chip ID and the tagged bit are voted apart but counted as one
+    // correction when both are upset at one edge, so every flip of an upset
+    // is started before any is waited for.
+    wait fork;
+`endif
   endtask
 
 `undef LROC_TB_FLIP_COPIES

@@ -57,6 +57,16 @@ def copy_flops(text):
         flops.append((unit, copy, index, instance))
     if not flops:
         sys.exit("lroc_tb_netlist_upsets.py: no copy flops found in lroc_cfg")
+
+    # every voted bit keeps its three copies
+    copies = {}
+    for unit, copy, index, instance in flops:
+        copies.setdefault((unit, index), []).append(copy)
+    for (unit, index), found in sorted(copies.items()):
+        if sorted(found) != [0, 1, 2]:
+            names = "".join("abc"[copy] for copy in sorted(found))
+            sys.exit(f"lroc_tb_netlist_upsets.py: bit {index} of {unit} has copies {names}, "
+                     "not a, b and c")
     flops.sort()
     return flops
 
@@ -78,8 +88,9 @@ def stamp_flops(text):
 
 
 def copy_task(flops):
+    units = len({unit for unit, copy, index, instance in flops})
     lines = [
-        f"// {len(flops)} copy flops of lroc_cfg.",
+        f"// {len(flops)} copy flops of {units} lroc_tmr instances in lroc_cfg.",
         "",
         "// The flop's inner data net is forced across one rising clk_per edge, so",
         "// the flop alone takes the complement of its next value. The copies share",

@@ -341,6 +341,13 @@ class lroc_test_scrub extends lroc_error_test;
     at += 23;
     env.copy_upset(at, `LROC_REG_CHIP_ID, 1 << (`LROC_REG_CHIP_ID % 3), 16'h0015);
     at += 23;
+
+    // the tagged bit alone, in another copy, so that its own correction is counted
+    env.copy_upset(at, `LROC_REG_CHIP_ID, 1 << ((`LROC_REG_CHIP_ID + 1) % 3),
+                   1 << `LROC_CHIP_TAGGED);
+    at += 23;
+
+    // values and correction count read back
     void'(env.read(`LROC_REG_CHIP_ID, at));
     void'(env.read(`LROC_REG_MERGE, at + 2));
     void'(env.read(`LROC_REG_LATENCY, at + 5));
