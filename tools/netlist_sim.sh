@@ -11,6 +11,11 @@ shift 4
 start=$SECONDS
 mkdir -p "$(dirname "$log")" "$(dirname "$result")"
 
+# value of NAME=VALUE in a line of such fields
+field() {
+  tr ' ' '\n' <<< "$2" | awk -F= -v name="$1" '$1 == name {print $2; exit}'
+}
+
 finish() {
   echo "$name: $1 ($2, $((SECONDS - start)) s, log $log)" | tee "$result"
   [[ $1 == PASS ]]
@@ -41,6 +46,24 @@ if [[ " $* " == *" +TEST=lumi_"* ]]; then
   [[ -n $nibbles && -n $bins && -n $hits ]] || finish FAIL "no luminosity figures"
   ((nibbles > 0)) || finish FAIL "no nibble compared"
   summary+=", $nibbles nibbles with $bins bins and $hits hits compared"
+fi
+
+# A merging run must have forwarded the neighbor's blocks on a tagged chip,
+# with at least one break block.
+if [[ " $* " == *" +TEST=merge_"* ]]; then
+  line=$(grep -m1 '^FIGURE neighbor ' "$log")
+  tagged=$(field tagged "$(grep -m1 '^FIGURES tagged=' "$log")")
+  forwarded=$(field forwarded "$line")
+  breaks=$(field breaks "$line")
+  events=$(field events "$line")
+  whole=$(field whole "$line")
+  [[ -n $tagged && -n $forwarded && -n $breaks && -n $events && -n $whole ]] ||
+    finish FAIL "no merging figures"
+  ((tagged == 1)) || finish FAIL "chip not strapped to tagged blocks"
+  ((forwarded > 0)) || finish FAIL "no neighbor block forwarded"
+  ((breaks > 0)) || finish FAIL "no break block"
+  summary+=", $forwarded neighbor blocks forwarded with $breaks break blocks,"
+  summary+=" $whole of $events neighbor events whole"
 fi
 
 # The X check must have run and found every output known.

@@ -193,8 +193,8 @@ NET_SOURCES  := $(wildcard rtl/*.v rtl/*.vh rtl/lib/*.v) $(LIST_chip) $(LIST_lay
                 syn/lroc.sdc syn/lroc_ccol.sdc syn/lroc_region.sdc tools/synth.tcl
 NET_CELL_DIR := $(FLOW_HOME)/platforms/asap7/verilog/stdcell
 NET_CELLS    := $(wildcard $(NET_CELL_DIR)/*RVT*.v) $(NET_CELL_DIR)/empty.v
-NET_CHECKS   := netlist netlist-equiv netlist-test netlist-tree netlist-lumi netlist-xstart \
-                netlist-upset netlist-desync netlist-resync
+NET_CHECKS   := netlist netlist-equiv netlist-test netlist-tree netlist-lumi netlist-merge \
+                netlist-xstart netlist-upset netlist-desync netlist-resync
 
 NET_RUN = TMPDIR=/tmp SYN_STAGES=$(abspath $(NET_DIR))/stages \
           gatesyn tools/synth.tcl $(1) $(NET_DIR) $(LIST_layout) $(2) $(3) \
@@ -314,6 +314,14 @@ netlist-lumi: $(NET_NETLIST)
 	@bash tools/netlist_sim.sh netlist-lumi $(NET_DIR)/sim/lumi.log $(NET_TEST_LIMIT) \
 	  $(NET_DIR)/results/netlist-lumi.txt -- \
 	  $(NET_SIM) --seed 52 +TEST=lumi_nibbles +SEED=52 +seed=52 +OCCUPANCY=3 +ORBIT=64
+
+# forwarding on a tagged chip, top2_merge_forward of dv/tests.list: a behavioral
+# neighbor on the merging input, FORWARD cleared and set again under traffic
+netlist-merge: $(NET_NETLIST)
+	@mkdir -p $(NET_DIR)/results
+	@bash tools/netlist_sim.sh netlist-merge $(NET_DIR)/sim/merge.log $(NET_TEST_LIMIT) \
+	  $(NET_DIR)/results/netlist-merge.txt -- \
+	  $(NET_SIM) --seed 94 +TEST=merge_forward +SEED=94 +seed=94 +TAGGED=1
 
 netlist-xstart: $(NET_NETLIST)
 	@mkdir -p $(NET_DIR)/results
