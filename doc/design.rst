@@ -1401,19 +1401,32 @@ Target                        Check
 ``make netlist-test``         Test ``windows`` with seed 11 (``top2_readout_windows`` on the RTL):
                               windows of two to four crossings, offsets and overlapping windows, with
                               every event checked by the scoreboard against the reference model
+``make netlist-tree``         Test ``tree_offsets`` with seed 43 (``top2_tree_offsets`` on the RTL):
+                              tree records of rows with hits at several window offsets, every node
+                              code, and one and 16 fired pixels, checked against the model
 ``make netlist-lumi``         Test ``lumi_nibbles`` with seed 52 (``top2_sim_lumi_nibbles_occ3`` on the
                               RTL): luminosity counting on with nibbles of 16 orbits of 64 crossings
                               at three times design occupancy beside triggers and readout, every bin
                               of every nibble compared with the model, and at least one nibble
+``make netlist-merge``        Test ``merge_forward`` with seed 94 and ``+TAGGED=1``
+                              (``top2_merge_forward`` on the RTL): a behavioral neighbor drives the
+                              merging input through the deserializer model, and the tagged chip
+                              forwards its blocks beside its own events. ``FORWARD`` is cleared
+                              behind a burst and set again, so the chip sends two break blocks.
+                              Every forwarded block and every whole neighbor event is compared with
+                              what the neighbor sent, and at least one block must be forwarded and
+                              one break block sent
 ``make netlist-xstart``       Test ``smoke`` with seed 1 and ``+XCHECK``: every bit of ``busy_o``,
                               ``lane_o``, ``trim_o`` and ``inj_o`` is checked for X or Z at each falling
                               ``clk_per`` edge from crossing E to the end of the test
 ``make netlist-upset``        Test ``scrub`` with seed 14 (``top2_err_scrub`` on the RTL): one copy of
-                              each of 18 voted registers is upset in mid-traffic, then two copies of
-                              ``INJ_WIDTH``. Counting is then enabled with 64-crossing orbits and
-                              ``k`` = 4, and the enable bit and the low bit of ``k`` are upset in one
-                              copy of ``LUMI_CTRL`` halfway through nibble 0. The register values and
-                              the correction count are read back and compared with the model, and
+                              each of the 20 voted registers 0x01 to 0x12, ``MERGE`` and ``CHIP_ID``
+                              is upset in mid-traffic, the last with two ID bits and the tagged bit.
+                              The tagged bit is then upset alone in another copy, and two copies of
+                              ``INJ_WIDTH`` after it. Counting is then enabled with 64-crossing orbits
+                              and ``k`` = 4, and the enable bit and the low bit of ``k`` are upset in
+                              one copy of ``LUMI_CTRL`` halfway through nibble 0. The register values
+                              and the correction count are read back and compared with the model, and
                               nibble 0 must hold counts and be compared in full
 ``make netlist-desync``       Test ``desync`` with seed 12 (``top2_err_desync`` on the RTL): the stamp
                               of one region is moved by 37 in mid-traffic, and the hits that the
@@ -1434,7 +1447,10 @@ tasks that ``dv/tb/lroc_tb_netlist_upsets.py`` writes from the netlist. A copy u
 branch for each copy flop of ``lroc_cfg``. The three copies of a bit share one data net, so the task
 forces the flop cell's inner data net across one rising ``clk_per`` edge instead, and the copy alone
 takes the complement of its next value. The RTL run flips the copy between edges, so the upset is
-seen one ``clk_per`` cycle later in the netlist run.
+seen one ``clk_per`` cycle later in the netlist run. Every flip of one upset is started before any is
+waited for, so they all meet the same edge. The chip ID and the tagged bit are voted apart, and an
+upset of both must fall in one cycle to be counted as one correction, as the RTL run and the model
+count it. The script stops when a voted bit lacks one of its three copy flops.
 
 A stamp upset names the nine stamp flops of ``lroc_region`` (``u_rbuf.stamp_reg``) inside the upset
 region's instance (``g_col[1].u_ccol`` and ``g_rrow[40].g_rcol[2].u_region``). It forces the state
@@ -1447,31 +1463,39 @@ RTL run.
 8.3 Results
 -----------
 
-The results of one run of ``make netlist-checks`` from an empty netlist folder on the release 1.2
-RTL (commit ``a2dc358`` with the checks of commit ``bcad9f0``) are listed below. It took 9.5
-minutes on a machine shared with other runs. Times are wall times.
+The results of one run of ``make netlist-checks`` from an empty netlist folder on the release 1.4
+RTL (commit ``e2035e7``, whose RTL is that of commit ``cdeac9b``) are listed below. It took 9.1
+minutes with four cores on a machine shared with other runs. Times are wall times.
 
 ====================== ======= =========================================================== ========
 Check                  Result  Figures                                                     Time
 ====================== ======= =========================================================== ========
-Synthesis              Pass    1,179,307 cells: 132,523 outside the regions and 768         81 s
+Synthesis              Pass    1,191,162 cells: 144,378 outside the regions and 768         46 s
                                regions of 1,363 cells; worst setup slack of the chip run
-                               +202.7 ps
-Equivalence            Pass    3 of 3 proofs: the region, the column run's core column,     159 s
+                               +89.7 ps
+Equivalence            Pass    3 of 3 proofs: the region, the column run's core column,     109 s
                                and the chip run with the column run's netlist as its
                                core columns and the 2 RAM macros as black boxes
-Top-level test         Pass    1,025 crossings, 24 events, 57 hits                          8 s
-Tree format test       Pass    1,569 crossings, 22 events, 236 hits                         10 s
-Luminosity test        Pass    4,413 crossings, 3 nibbles with 192 bins and 2,677 counted   23 s
+Top-level test         Pass    1,097 crossings, 24 events, 57 hits                          10 s
+Tree format test       Pass    1,674 crossings, 22 events, 236 hits                         13 s
+Luminosity test        Pass    4,494 crossings, 3 nibbles with 192 bins and 2,675 counted   28 s
                                hits compared, 103 events, 69 hits read out
-Start from X           Pass    Every output known in 4,095 ``clk_per`` cycles from          5 s
-                               crossing 4 (414 crossings), and unknown in the first 11
+Merging test           Pass    5,970 crossings, 279 neighbor blocks forwarded with 2 break  38 s
+                               blocks, 48 of 70 neighbor events whole (the others cut
+                               while ``FORWARD`` was clear), 22 own events, 49 hits
+Start from X           Pass    Every output known in 4,655 ``clk_per`` cycles from          6 s
+                               crossing 4 (470 crossings), and unknown in the first 11
                                cycles
-Copy upsets            Pass    534 copy flops named, ``LUMI_CTRL`` among the 19 registers;  83 s
-                               3,029 crossings, 31 events, 15 hits
-Stamp upset            Pass    9 stamp flops named; 2,130 crossings, 52 events, 52 hits     68 s
-Stamp upset, resync    Pass    9 stamp flops named; 4,558 crossings, 30 events, 30 hits     130 s
+Copy upsets            Pass    552 copy flops of 22 voted units named, ``MERGE`` and the    93 s
+                               tagged bit among them; 3,198 crossings, 31 events, 15 hits
+Stamp upset            Pass    9 stamp flops named; 2,217 crossings, 52 events, 52 hits     76 s
+Stamp upset, resync    Pass    9 stamp flops named; 4,646 crossings, 30 events, 30 hits     123 s
 ====================== ======= =========================================================== ========
+
+On commit ``cdeac9b`` the copy upset test failed on the netlist with a correction count one above
+the model's after the ``CHIP_ID`` upset. The netlist testbench flipped the ID bits and the tagged bit
+at two successive edges, so two corrections were counted where the RTL run counts one. The
+testbench was corrected as described in section 8.2, and the RTL was not changed.
 
 The direct proof of the chip run against the RTL, with the regions as black boxes, was left
 undecided within its 3,600 s budget on the RTL before commit ``a2dc358`` (it stopped on the drop
@@ -1483,19 +1507,23 @@ In the luminosity test the netlist's two RAM macros run on the project's own mod
 (``dv/models/fakeram7_2048x39.v``), whose words start unknown like every register of the netlist
 and are cleared by the sweep after the periphery reset.
 
-``make netlist-equiv-units`` passed all 16 proofs on the same commit in 152 s: the region, the
+``make netlist-equiv-units`` passed all 16 proofs on the same commit in 112 s: the region, the
 core column of the column run against its RTL, the core column of the chip run against that
-netlist, the periphery units and the top level. The slowest was the chip run's core column (122 s).
+netlist, the periphery units and the top level. The slowest was the column run's core column
+(92 s).
 
 To show that the checks can fail, one ``NAND2x1`` cell of a copy of the region's netlist was made an
 ``AND2x2``. The region proof reported the copy not equivalent, and the top-level test failed on it
 with a lane that lost block lock in crossing 83. A run of the stamp upset test with the stamp forced
-to its own value failed at the two reads of column 1's loss count.
+to its own value failed at the two reads of column 1's loss count. In a copy of the netlist of the
+run above, the new-data inputs of bits 41 and 42 of the merging receiver's block register (bits 0
+and 1 of a forwarded header's event count) were swapped, and the merging test failed with 213
+errors, among them forwarded blocks that the neighbor never sent.
 
 The proofs are of the synthesized netlist, not of a routed one, and the runs have no delays, so
 neither stands for a layout or for timing. The chip proof runs with the control rule off, because
 the design has two clocks, so glitches on clocks and resets and the crossings between the clocks
-are not checked by it. Only the five tests above are run on the netlist, and the full 32-column
+are not checked by it. Only the eight tests above are run on the netlist, and the full 32-column
 netlist is not simulated.
 
 9 Test suite

@@ -68,7 +68,7 @@ formal, test, coverage and mutants, ending with the test summary). The make targ
 | `make model` | the Murphi models, outside CI |
 | `make synth` | synthesis and timing of the full chip at the slow corner, outside CI |
 | `make pnr`, `make pnr-equiv` | layout of the two-column build unit by unit at both corners, and equivalence of the routed netlists, outside CI |
-| `make netlist-checks` | equivalence, top-level tests, start from unknown values and upsets on the synthesized two-column netlist, outside CI |
+| `make netlist-checks` | equivalence, top-level tests (forwarding on a tagged chip among them), start from unknown values and upsets on the synthesized two-column netlist, outside CI |
 
 ## Measured results
 
@@ -186,9 +186,9 @@ cells, 22 s) on that commit.
 ### Netlist checks
 
 `make netlist-checks` synthesizes the two-column build as `make synth` does the chip and runs the
-checks below. All nine passed on the RTL of commit `bc5de49` with the testbench of commit `b6b98cc`
-(1,179,292 cells, +146.4 ps of `clk_per` slack in the chip run), and the unit proofs passed on the
-same RTL in 81 s.
+checks below. All ten passed on the RTL of commit `cdeac9b` with the testbench and checks of commit
+`e2035e7` (1,191,162 cells, +89.7 ps of `clk_per` slack in the chip run, 9.1 minutes in all), and the
+unit proofs passed on the same RTL in 112 s.
 
 | Check | Result | Target |
 |---|---|---|
@@ -196,8 +196,9 @@ same RTL in 81 s.
 | `top2_readout_windows` on the netlist with the PDK's cell models, chip strapped to ID 9 | passed, 24 events with 57 hits in 1,097 crossings | `make netlist-test` |
 | `top2_tree_offsets` on the netlist, tree format | passed, 22 events with 236 hits in 1,674 crossings | `make netlist-tree` |
 | `top2_sim_lumi_nibbles_occ3` on the netlist, luminosity counting on, 64-crossing orbits | passed, 3 nibbles with 192 bins and 2,675 counted hits equal to the model's | `make netlist-lumi` |
+| `top2_merge_forward` on the netlist, a tagged chip forwarding a behavioral neighbor, `FORWARD` cleared and set again | passed, 279 neighbor blocks forwarded with 2 break blocks, 48 of 70 neighbor events whole and the others cut while `FORWARD` was clear | `make netlist-merge` |
 | Start from unknown values | passed, `busy_o`, `lane_o`, `trim_o` and `inj_o` known from the first crossing after reset | `make netlist-xstart` |
-| One copy of each of the 20 voted registers upset in mid-traffic (the chip ID included, `LUMI_CTRL` in a counted nibble), then two copies of one | corrected and counted as the model predicts | `make netlist-upset` |
+| One copy of each of the 21 voted registers upset in mid-traffic (`CHIP_ID` with its tagged bit, `MERGE`, and `LUMI_CTRL` in a counted nibble), the tagged bit alone in another copy, then two copies of one | corrected and counted as the model predicts | `make netlist-upset` |
 | `top2_err_desync` on the netlist, the stamp of one region moved through its flops | passed, hits dropped at the resync counted as the model predicts | `make netlist-desync` |
 | `top2_err_desync_resync` on the netlist, the upset read after a whole sweep of the stamp check | passed, desync status and count as the model predicts | `make netlist-resync` |
 | Equivalence unit by unit | 16 of 16 proofs | `make netlist-equiv-units` |
