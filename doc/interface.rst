@@ -1336,7 +1336,9 @@ saturate and are cleared like every other counter (section 9.3).
 12.4 Forwarding
 ---------------
 
-``FORWARD`` (``MERGE`` bit 0) enables forwarding and acts only on a tagged chip. Forwarded blocks
+``FORWARD`` (``MERGE`` bit 0) enables forwarding and acts only on a tagged chip. A write that
+takes effect in crossing ``D`` acts on the blocks that would enter the queue from crossing ``D`` on,
+and a write that sets it queues its break block in crossing ``D``. Forwarded blocks
 enter a queue of 40 blocks in arrival order and are sent on lane 0 with their own sync headers, their
 payloads scrambled again by lane 0 (section 7.4). Lane 0 sends a forwarded block whenever its
 service share does not take the slot, ahead of the chip's own data blocks, so forwarded blocks get at
