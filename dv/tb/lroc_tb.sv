@@ -128,7 +128,10 @@ module lroc_tb;
 
   task automatic finish_test();
     real wall;
-    if (!test.no_dut) env.sb.final_check();
+    if (!test.no_dut) begin
+      env.sb.final_check();
+      env.neighbors.final_check();
+    end
     wall = (wall_start < 0.0) ? 0.0 : wall_seconds() - wall_start;
     if (env != null) begin
       $display("FIGURE first_block_max=%0d trailer_max=%0d", env.sb.first_block_max,

@@ -144,6 +144,7 @@ module lroc_tb2;
     real wall;
     for (int chip = 0; chip < CHIPS; chip++) begin
       env[chip].sb.final_check();
+      env[chip].neighbors.final_check();
       blame(chip);
     end
     test.final_check();

@@ -187,6 +187,7 @@ class lroc_env;
     ctrl.own_id         = chip_id;
     merge.chip_id       = chip_id;
     merge.tagged_format = tagged_format;
+    neighbors.own_chip  = chip_id;
     model.lumi.chip_id  = chip_id;
     parser.set_tagged(tagged_format, tagged_format ? chip_id : -1);
   endfunction

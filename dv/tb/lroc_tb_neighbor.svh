@@ -122,6 +122,8 @@ class lroc_neighbor;
   int                forwarded     = 0;
   int                lost          = 0;
   int                garbage       = 0;
+  bit                garbage_at[int];
+  int                events_unsent = 0;
   int                breaks        = 0;
   int                events_whole  = 0;
   int                events_cut    = 0;
@@ -157,8 +159,11 @@ class lroc_neighbor;
 
   // The gearbox starts again at bit 31 of this crossing's word with a fresh
   // scrambler, like a lane switched on, and the partly sent block is cut.
+  // A restart waits while no block is partly sent, because one at a block
+  // boundary keeps the alignment and shows no invalid header.
   function void restart();
-    if (tx.stream.size() > 0 && sent.size() > 0 && sent[$].slot == slot - 1) begin
+    if (tx.stream.size() == 0) return;
+    if (sent.size() > 0 && sent[$].slot == slot - 1) begin
       sent[$].forwardable = 1'b0;
       sent[$].kind        = {sent[$].kind, " cut"};
     end
@@ -585,10 +590,46 @@ class lroc_neighbor;
   // ---------------------------------------------------------------------------
   // Checks
   // ---------------------------------------------------------------------------
-  function int find_sent(lroc_block b, int fw[$], int from);
-    for (int k = from; k < fw.size() && k < from + 6000; k++)
-      if (sent[fw[k]].header == b.header && sent[fw[k]].payload == b.payload) return k;
-    return -1;
+  // Outside a gap a forwarded block is matched to the first sent block of
+  // equal content from the cursor on that was sent before it. Within a gap
+  // several sent blocks can have its content, for example data blocks that
+  // hold only the zero end of a trailer, so the first one that the next
+  // forwarded blocks up to a break block continue is taken, and of those
+  // preferably one that can be qualified.
+  function int find_sent(lroc_block foreign[$], int at, int fw[$], int from, bit in_gap);
+    int best;
+    int best_rank;
+    best      = -1;
+    best_rank = -1;
+    for (int k = from; k < fw.size() && k < from + 6000; k++) begin
+      int rank;
+      if (sent[fw[k]].crossing >= foreign[at].crossing) break;
+      if (!same_block(foreign[at], sent[fw[k]])) continue;
+      if (!in_gap) return k;
+      rank = 2 * continued(foreign, at, fw, k) + qualifiable(sent[fw[k]]);
+      if (rank > best_rank) begin
+        best      = k;
+        best_rank = rank;
+      end
+      if (rank == 3) break;
+    end
+    return best;
+  endfunction
+
+  function bit same_block(lroc_block b, lroc_nbr_block s);
+    return s.header == b.header && s.payload == b.payload;
+  endfunction
+
+  // whether the forwarded blocks after foreign[at] follow sent block fw[k]
+  function bit continued(lroc_block foreign[$], int at, int fw[$], int k);
+    for (int d = 1; d <= 4 && at + d < foreign.size(); d++) begin
+      lroc_block b;
+      b = foreign[at+d];
+      if (!b.is_data() && b.block_type() == `LROC_BT_BREAK && b.payload[`LROC_BRK_ID] == dut_chip)
+        break;
+      if (k + d >= fw.size() || !same_block(b, sent[fw[k+d]])) return 1'b0;
+    end
+    return 1'b1;
   endfunction
 
   // The forwarded stream of this chip (foreign blocks of lane 0 other than
@@ -676,11 +717,12 @@ class lroc_neighbor;
         continue;
       end
 
-      j = find_sent(b, fw, p);
+      j = find_sent(foreign, i, fw, p, in_gap);
       if (j < 0) begin
         if (!in_gap && g < gaps.size() && pending_garbage < gaps[g].garbage) begin
           pending_garbage++;
           garbage++;
+          garbage_at[b.crossing] = 1'b1;
           lroc_report::info($sformatf("block %b %h forwarded at crossing %0d before the break of %s was never sent",
                                       b.header, b.payload, b.crossing, gaps[g].what));
           continue;
@@ -688,6 +730,7 @@ class lroc_neighbor;
         if (in_gap && cur.garbage > cur.garbage_seen) begin
           cur.garbage_seen++;
           garbage++;
+          garbage_at[b.crossing] = 1'b1;
           lroc_report::info($sformatf("block %b %h forwarded at crossing %0d in the gap of %s was never sent",
                                       b.header, b.payload, b.crossing, cur.what));
           continue;
@@ -697,8 +740,9 @@ class lroc_neighbor;
                                      (p < fw.size()) ? sent[fw[p]].slot : -1));
         continue;
       end
-      lroc_report::debug($sformatf("neighbor slot %0d (sent in crossing %0d) forwarded at crossing %0d",
-                                   sent[fw[j]].slot, sent[fw[j]].crossing, b.crossing));
+      lroc_report::debug($sformatf("neighbor slot %0d (%s %h, sent in crossing %0d) forwarded at crossing %0d",
+                                   sent[fw[j]].slot, sent[fw[j]].kind, sent[fw[j]].payload,
+                                   sent[fw[j]].crossing, b.crossing));
       check_qualified(sent[fw[j]], b.crossing);
       if (pending_garbage > 0)
         lroc_report::error($sformatf("%0d unsent blocks forwarded without a break block after them",
@@ -755,21 +799,41 @@ class lroc_neighbor;
   // A block is qualified only when it and the 63 blocks before it had valid
   // headers, so none of the 63 slots before it may hold an invalid header, the
   // start of the stream or a block cut by a gearbox restart.
+  function bit qualifiable(lroc_nbr_block b);
+    foreach (unqualified[k]) if (unqualified[k] <= b.slot && b.slot - unqualified[k] < 64) return 1'b0;
+    return 1'b1;
+  endfunction
+
   function void check_qualified(lroc_nbr_block b, int crossing);
     foreach (unqualified[k]) begin
       if (unqualified[k] <= b.slot && b.slot - unqualified[k] < 64)
-        lroc_report::error($sformatf("block of slot %0d (sent in crossing %0d) forwarded at crossing %0d, %0d slots after the unqualifying slot %0d",
-                                     b.slot, b.crossing, crossing, b.slot - unqualified[k],
+        lroc_report::error($sformatf("%s block of slot %0d (sent in crossing %0d) forwarded at crossing %0d, %0d slots after the unqualifying slot %0d",
+                                     b.kind, b.slot, b.crossing, crossing, b.slot - unqualified[k],
                                      unqualified[k]));
     end
   endfunction
 
   // Every event whose blocks were all forwarded with no break block between
-  // them is decoded whole and in order, and no other event is.
+  // them is decoded whole and in order, and no other event is. An event
+  // completed by a block that was never sent, forwarded before the break
+  // block of a slip, is left out, because a receiver cannot tell it from a
+  // whole one (section 12.5).
   function void check_events(lroc_tagged_rx rx);
     lroc_event_rec got[$];
     int            next;
-    if (rx.events.exists(chip)) got = rx.events[chip];
+    if (rx.events.exists(chip)) begin
+      foreach (rx.events[chip][k]) begin
+        lroc_event_rec ev;
+        ev = rx.events[chip][k];
+        if (garbage_at.exists(ev.trailer_crossing)) begin
+          events_unsent++;
+          lroc_report::info($sformatf("event %s of chip %0d completed by a block never sent at crossing %0d",
+                                      ev.show_header(), chip, ev.trailer_crossing));
+        end else begin
+          got.push_back(ev);
+        end
+      end
+    end
     next = 0;
     foreach (events[e]) begin
       bit whole;
@@ -827,8 +891,8 @@ class lroc_neighbor;
   endfunction
 
   function void report(string name);
-    $display("FIGURE neighbor test=%s chip=%0d sent_blocks=%0d forwarded=%0d lost=%0d unsent_forwarded=%0d breaks=%0d events=%0d whole=%0d cut=%0d",
+    $display("FIGURE neighbor test=%s chip=%0d sent_blocks=%0d forwarded=%0d lost=%0d unsent_forwarded=%0d breaks=%0d events=%0d whole=%0d cut=%0d completed_unsent=%0d",
              name, chip, sent.size(), forwarded, lost, garbage, breaks, events.size(),
-             events_whole, events_cut);
+             events_whole, events_cut, events_unsent);
   endfunction
 endclass

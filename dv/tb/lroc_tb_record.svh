@@ -259,6 +259,10 @@ class lroc_record_parser;
   int            chip         = -1;
   bit            front_header = 1'b0;
   int            start_errors = 0;
+  // A deferring parser keeps its first fault instead of reporting it and
+  // parses nothing more until drop().
+  bit            defer_faults = 1'b0;
+  string         failure      = "";
 
   function void set_tagged(bit value, int id = -1);
     tagged_format = value;
@@ -277,6 +281,12 @@ class lroc_record_parser;
     pos          = 0;
     open_event   = null;
     front_header = 1'b0;
+    failure      = "";
+  endfunction
+
+  function void fault(string msg);
+    if (!defer_faults) lroc_report::error(msg);
+    else if (failure == "") failure = msg;
   endfunction
 
   function int available();
@@ -320,11 +330,10 @@ class lroc_record_parser;
   function void check_start(lroc_block block);
     if (block.start() != front_header) begin
       start_errors++;
-      lroc_report::error($sformatf("%s block of chip %0d at crossing %0d has START %0d, %s",
-                                   block.is_data() ? "tagged data" : "control", chip,
-                                   block.crossing, block.start(),
-                                   front_header ? "its area begins with a header" :
-                                       "its area does not begin with a header"));
+      fault($sformatf("%s block of chip %0d at crossing %0d has START %0d, %s",
+                      block.is_data() ? "tagged data" : "control", chip, block.crossing,
+                      block.start(), front_header ? "its area begins with a header" :
+                          "its area does not begin with a header"));
     end
     front_header = 1'b0;
   endfunction
@@ -345,10 +354,10 @@ class lroc_record_parser;
     forever begin
       int        room;
       bit [63:0] v;
-      if (blocks.size() == 0) return;
+      if (blocks.size() == 0 || failure != "") return;
       room = area - pos;
       if (room < `LROC_REC_MIN_ROOM) begin
-        if (peek(room) != 0) lroc_report::error("bits after the last record of a block not zero");
+        if (peek(room) != 0) fault("bits after the last record of a block not zero");
         consume(room);
         continue;
       end
@@ -381,7 +390,7 @@ class lroc_record_parser;
         end
         default: begin
           if (v[1:0] == `LROC_ESC_PAD) begin
-            if (peek(room) != 0) lroc_report::error("padding not zero");
+            if (peek(room) != 0) fault("padding not zero");
             pad_blocks++;
             consume(room);
           end else if (v[1:0] == `LROC_ESC_TRAILER) begin
@@ -393,8 +402,7 @@ class lroc_record_parser;
             trailer(peek(need), need);
             consume(need);
           end else begin
-            lroc_report::error($sformatf("unknown record type %b at crossing %0d", v[3:0],
-                                         blocks[0].crossing));
+            fault($sformatf("unknown record type %b at crossing %0d", v[3:0], blocks[0].crossing));
             consume(room);
           end
         end
@@ -431,7 +439,7 @@ class lroc_record_parser;
     end else begin
       r.delta = field_at(2, 4);
       if (open_event.trees.size() == 0) begin
-        lroc_report::error("delta tree record first in its event");
+        fault("delta tree record first in its event");
       end else begin
         r.ccol = open_event.trees[$].ccol;
         r.rrow = open_event.trees[$].rrow + r.delta;
@@ -491,12 +499,12 @@ class lroc_record_parser;
   function void header(bit [63:0] v);
     lroc_event_rec ev;
     if (tagged_format && pos != 0)
-      lroc_report::error($sformatf("header of chip %0d at bit %0d of a tagged block at crossing %0d",
-                                   chip, pos, blocks[0].crossing));
+      fault($sformatf("header of chip %0d at bit %0d of a tagged block at crossing %0d", chip, pos,
+                      blocks[0].crossing));
     front_header = (pos == 0);
     if (open_event != null) begin
-      lroc_report::error($sformatf("header before the trailer of the event with tag %0d",
-                                   open_event.tag));
+      fault($sformatf("header before the trailer of the event with tag %0d", open_event.tag));
+      if (failure != "") return;
       events.push_back(open_event);
     end
     ev                      = new;
@@ -542,15 +550,15 @@ class lroc_record_parser;
         rest -= 4;
       end
     end
-    if (h.map == 0) lroc_report::error("hit record with an empty hit map");
+    if (h.map == 0) fault("hit record with an empty hit map");
     if (open_event == null) begin
-      lroc_report::error("hit record outside an event");
+      fault("hit record outside an event");
       return;
     end
     open_event.bits += need;
     if (!abs_form) begin
       if (open_event.hits.size() == 0) begin
-        lroc_report::error("delta hit record first in its event");
+        fault("delta hit record first in its event");
       end else begin
         h.ccol = open_event.hits[$].ccol;
         h.rrow = open_event.hits[$].rrow + h.delta;
@@ -563,7 +571,7 @@ class lroc_record_parser;
     int shift;
     shift = need - 35;
     if (open_event == null) begin
-      lroc_report::error("trailer outside an event");
+      fault("trailer outside an event");
       return;
     end
     open_event.bits += need;
@@ -598,15 +606,19 @@ endclass
 class lroc_tagged_stream;
   int                chip;
   lroc_record_parser parser;
-  bit                waiting_start = 1'b1;
-  int                skipped       = 0;
-  int                decoded       = 0;
-  int                discarded     = 0;
+  bit                waiting_start  = 1'b1;
+  int                skipped        = 0;
+  int                decoded        = 0;
+  int                discarded      = 0;
+  // first parse fault since the last break block, not yet reported
+  string             fault          = "";
+  int                fault_crossing = -1;
 
-  function new(int chip);
-    this.chip = chip;
-    parser    = new;
+  function new(int chip, bit defer);
+    this.chip           = chip;
+    parser              = new;
     parser.set_tagged(1'b1, chip);
+    parser.defer_faults = defer;
   endfunction
 endclass
 
@@ -624,19 +636,29 @@ endclass
 // stream, which on a link of two chips is the chip behind X, and that stream
 // resumes at its next data block with START. A stream also starts at its
 // first block with START, and the data blocks before it are skipped.
+//
+// Blocks cut at a stale alignment can be forwarded before the break block of
+// the slip (section 12.5). A parse fault in a foreign stream therefore marks
+// its partial event as bad, drops it and resumes at the next START. The
+// fault is an error only when that stream emits an event before a break
+// block arrives, or when no break block follows it by the end of the test.
+// Faults in the stream of own_chip are reported at once.
 class lroc_tagged_rx;
   lroc_tagged_stream streams[int];
   lroc_event_rec     events[int][$];
   lroc_service_block services[int][$];
   lroc_block         lumi_blocks[int][$];
   lroc_break_rec     breaks[$];
+  int                own_chip         = -1;
   int                events_decoded   = 0;
   int                events_discarded = 0;
   int                breaks_seen      = 0;
   int                blocks_skipped   = 0;
+  int                faults_excused   = 0;
+  int                faults_reported  = 0;
 
   function lroc_tagged_stream stream(int id);
-    if (!streams.exists(id)) streams[id] = new(id);
+    if (!streams.exists(id)) streams[id] = new(id, id != own_chip);
     return streams[id];
   endfunction
 
@@ -664,6 +686,22 @@ class lroc_tagged_rx;
     end
     s.waiting_start = 1'b0;
     s.parser.take(block);
+
+    // bad partial event
+    if (s.parser.failure != "") begin
+      if (s.fault == "") begin
+        s.fault          = s.parser.failure;
+        s.fault_crossing = block.crossing;
+      end
+      lroc_report::debug($sformatf("chip %0d stream: block at crossing %0d dropped with its event: %s",
+                                   s.chip, block.crossing, s.parser.failure));
+      s.parser.events.delete();
+      s.parser.drop();
+      s.waiting_start = 1'b1;
+      return;
+    end
+    if (s.parser.events.size() > 0 && s.fault != "") report_fault(s, "emitted an event");
+
     while (s.parser.events.size() > 0) begin
       events[s.chip].push_back(s.parser.events.pop_front());
       s.decoded++;
@@ -683,6 +721,12 @@ class lroc_tagged_rx;
                                    block.payload));
     foreach (streams[id]) begin
       if (id == rec.chip) continue;
+      if (streams[id].fault != "") begin
+        lroc_report::debug($sformatf("chip %0d stream: fault at crossing %0d excused by the break: %s",
+                                     id, streams[id].fault_crossing, streams[id].fault));
+        streams[id].fault = "";
+        faults_excused++;
+      end
       if (streams[id].parser.open_event != null) begin
         streams[id].discarded++;
         rec.discarded++;
@@ -694,5 +738,17 @@ class lroc_tagged_rx;
     breaks_seen++;
     breaks.push_back(rec);
     lroc_report::debug(rec.show());
+  endfunction
+
+  function void report_fault(lroc_tagged_stream s, string what);
+    lroc_report::error($sformatf("chip %0d stream %s after a fault at crossing %0d without a break block: %s",
+                                 s.chip, what, s.fault_crossing, s.fault));
+    s.fault = "";
+    faults_reported++;
+  endfunction
+
+  // A fault still waiting for its break block at the end of the test.
+  function void final_check();
+    foreach (streams[id]) if (streams[id].fault != "") report_fault(streams[id], "ended");
   endfunction
 endclass

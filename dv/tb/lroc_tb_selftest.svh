@@ -20,6 +20,9 @@ class lroc_test_selftest extends lroc_test;
     gearbox_round_trip(13);
     records_round_trip();
     tagged_round_trip();
+    tagged_corrupted(1'b1, 1'b0);
+    tagged_corrupted(1'b0, 1'b0);
+    tagged_corrupted(1'b1, 1'b1);
     tree_vectors();
     tree_round_trip();
     tree_checks();
@@ -379,6 +382,66 @@ class lroc_test_selftest extends lroc_test;
       if (k < sent.size()) compare_events("tagged forwarded", decoded[e], sent[k]);
       expect_eq("tagged forwarded: chip", decoded[e].chip, 5);
     end
+  endfunction
+
+  // Forwarded stream of chip 5 with a block cut at a stale alignment after
+  // event 3, whose record area begins with an unknown record type. With a
+  // break block after it, the fault is excused and every event is decoded.
+  // Without one, the fault is reported once, when event 4 is emitted. As the
+  // receiver's own stream, the fault is reported at once.
+  function void tagged_corrupted(bit with_break, bit own);
+    lroc_record_packer packer;
+    lroc_tagged_rx     rx;
+    lroc_event_rec     sent[$];
+    int                first[$];
+    int                errors_before;
+    int                print;
+    int                found;
+    string             what;
+    what        = $sformatf("corrupted block, break %0d, own %0d", with_break, own);
+    packer      = new;
+    rx          = new;
+    rx.own_chip = own ? 5 : 3;
+    packer.set_tagged(5);
+    for (int e = 0; e < 8; e++) begin
+      sent.push_back(random_event(e));
+      first.push_back(packer.payloads.size());
+      pack_event(packer, sent[e]);
+    end
+    errors_before = lroc_report::errors;
+    print         = lroc_report::max_print;
+    lroc_report::max_print = -2;
+    foreach (packer.payloads[k]) begin
+      lroc_block block;
+      if (k == first[4]) begin
+        block          = new;
+        block.header   = `LROC_SYNC_DATA;
+        block.payload  = {4'd5, 1'b0, 4'b0010, 55'h12_3456_789A_BCDE};
+        block.crossing = k;
+        rx.take(block);
+        if (with_break) begin
+          block         = new;
+          block.header  = `LROC_SYNC_CTRL;
+          block.payload = {`LROC_BT_BREAK, 4'd3, 6'd0, 6'b000010, 24'd0, 16'd1};
+          rx.take(block);
+        end
+      end
+      block          = new;
+      block.header   = `LROC_SYNC_DATA;
+      block.payload  = packer.payloads[k];
+      block.crossing = k;
+      rx.take(block);
+    end
+    rx.final_check();
+    found                  = lroc_report::errors - errors_before;
+    lroc_report::errors    = errors_before;
+    lroc_report::max_print = print;
+    expect_eq({what, ": errors"}, found, (with_break && !own) ? 0 : 1);
+    expect_eq({what, ": excused"}, rx.faults_excused, (with_break && !own) ? 1 : 0);
+    expect_eq({what, ": reported"}, rx.faults_reported, (with_break || own) ? 0 : 1);
+    expect_eq({what, ": events"}, rx.events[5].size(), sent.size());
+    foreach (rx.events[5][e])
+      if (e < sent.size()) compare_events(what, rx.events[5][e], sent[e]);
   endfunction
 
   static function longint bits_value(bit q[$]);
