@@ -1398,7 +1398,11 @@ more than one break block. The first invalid header begins a gap unless a droppe
 begun one already, and in that case it adds no break block. Either way every corrupted block that is
 forwarded is followed by a break block before the neighbor's next block at the right alignment, and a receiver that
 discards the partial event at each break discards the corrupted data blocks with it. A corrupted
-block that reads as a service block of the neighbor is not discarded this way.
+block that reads as a service block of the neighbor is not discarded this way, and neither is an
+event that a corrupted block completes with a trailer before the break block arrives. A restart of the
+neighbor's scrambler at an unchanged alignment corrupts the payloads of the blocks that follow it
+until the descrambler has its 58 new bits, without an invalid header and so without a gap. A lane 0
+restarts only after a periphery reset, whose zero words are invalid headers.
 
 12.6 Receiving a shared link
 ----------------------------
