@@ -6,23 +6,25 @@ in their region for a trigger latency of up to 500 bunch crossings. Triggered hi
 by column into end-of-column FIFOs, and the event builder sends each event, in request order, on one
 to four scrambled 64b/66b-style lanes. The chip also counts region hits per bunch crossing for the
 luminosity measurement, and several chips can share one command line, each addressed by the chip ID
-of its strap pins. The design is Verilog-2005 and the testbench is SystemVerilog.
+of its strap pins. Two chips of a module can share one output link: a chip with forwarding on takes
+the lane of its neighbor on a merging input and sends the neighbor's blocks on its own lane 0. The
+design is Verilog-2005 and the testbench is SystemVerilog.
 
 ## Block diagram
 
 ```
-         cmd_i, 4 bits per crossing, chip_id_i                     lane_o, 4 x 32 bits per crossing
+   cmd_i, 4 bits per crossing, chip_id_i, tagged_i                 lane_o, 4 x 32 bits per crossing
                 |                                                               ^
                 v                                                               |
  +------------+ +----------+ triggers, requests +-----------+ +----------+ +--------+ +-----------+
  | lroc_rst   | | lroc_cmd |------------------->| lroc_trig |-| lroc_evb |>| stripe |>| lroc_lane |x4
  | lroc_phase | +----------+                    +-----------+ +----------+ +--------+ +-----------+
- +------------+      | register access             |   tag bus,    ^ registered        ^ service
-                     v                             |   drain, drop | heads             | blocks
-                +----------+  pixel access         |               |             +----------+
-                | lroc_cfg |--------------------+  |               |             | lroc_mon |
-                +----------+                    |  |               |             | lroc_lumi|
-                                                v  v               |             +----------+
+ +------------+      | register access             |   tag bus,    ^ registered      ^  ^ service
+                     v                             |   drain, drop | heads  forwarded |  | blocks
+                +----------+  pixel access         |               |  +------------+  |  +----------+
+                | lroc_cfg |--------------------+  |    merge_i ---|->| lroc_merge |--+  | lroc_mon |
+                +----------+                    |  |               |  +------------+     | lroc_lumi|
+                                                v  v               |                     +----------+
   clk_per 400 MHz                      control word, one per crossing                 ^ loss and hit sums, stalls
  - - - - - - - - - - - - - - - - - - - - - - - - | - - - - - - - - | - - - - - - - - -|- - - - -
   clk_bx 40 MHz                                  v                 |                  |
@@ -42,6 +44,7 @@ The main features are listed below.
 - Command decoder with sync search over 16 bit offsets, lock hysteresis, parity and multi-frame register writes and reads.
 - Chip-ID addressing on a shared command line: a 4-bit ID from strap pins, taken at the end of a periphery reset into a voted register, addresses read requests, clears and register accesses to one chip (IDs 0 to 14) or to every chip (15). Triggers, BCR, ECR and injection stay broadcast, the registers that decide automatic injection triggers are written only by ID 15, register blocks carry the chip ID, and the first trigger after a periphery reset brings the chip's tag counter back in step with the line.
 - Trigger table with 64 slots (Free, Pending, Tagged, Requested, Reading, Dropping), tag check and adoption, busy, automatic and request modes, timeout, clear, hit-cap drop and matrix-reset recovery.
+- A merging input for a neighbor chip's lane: 32-to-66 gearbox with bit slip, 64b/66b-style block lock, descrambler, forwarding only of blocks with 64 valid headers in a row, a 40-block queue sized from its exact no-loss bound, one break block per gap with its causes and dropped count, and counters. Forwarded blocks go on lane 0 after the chip's own service blocks and before its data blocks. A strap selects tagged blocks, which carry the chip ID and an event-start bit, and every control block carries the chip ID.
 - Event builder with column-order merge, row-delta addresses, ToT of fired pixels only, hit cap, back-to-back packing with a hold, and a trailer that repeats the header's identifiers.
 - Two hit formats, chosen by a voted bit of `MODE` and flagged in every header: region records, and binary-tree records that carry one region row of a core column (2 by 8 pixels) per window offset.
 - Four lanes with round-robin striping, idle and service blocks under a one-in-eight share, the x^58+x^39+1 scrambler and a 66:32 gearbox.
@@ -118,34 +121,36 @@ the tree format (`target_tree_first_block_auto3`).
 
 `make synth` synthesizes the region, the core column and the chip at the slow corner of ASAP7 (RVT,
 SS) with `clk_per` at 400 MHz and `clk_bx` at 40 MHz. The two luminosity banks are the platform's RAM
-macro `fakeram7_2048x39`. The figures below come from commit `bc5de49`, whose RTL is that of this
+macro `fakeram7_2048x39`. The figures below come from commit `cd84be5`, whose RTL is that of this
 README's commit.
 
 | Clock | Worst setup slack | Run | Path |
 |---|---|---|---|
-| `clk_per` (2,500 ps) | +73.0 ps | chip | builder's column pointer to an end-of-column FIFO's marker head, 33 levels |
+| `clk_per` (2,500 ps) | +103.5 ps | chip | trigger table's event count base to a released event count, 41 levels |
 | `clk_bx` (25,000 ps) | +206.1 ps | core column | control word port to the column base's hit counter |
-| `clk_per`, out of a RAM macro | +2,139.9 ps | chip | bank read data to the readout FIFO |
-| `clk_per`, into a RAM macro | +1,703.0 ps | chip | sweep state to the address pins |
+| `clk_per`, out of a RAM macro | +2,139.8 ps | chip | bank read data to the readout FIFO |
+| `clk_per`, into a RAM macro | +1,744.7 ps | chip | sweep state to the address pins |
 
-The cell area per unit is given below. The two macros are 6,707.7 um2 of `lroc_lumi`. The netlist
-check of `make synth` finds 546 copy flops for the 182 bits of the 20 voted registers.
+The cell area per unit is given below. The two macros are 6,707.7 um2 of `lroc_lumi`. The merging
+unit is synthesized into the top level's cells. The netlist check of `make synth` finds 552 copy
+flops for the 184 bits of the 22 voted registers.
 
 | Unit | Instances | Area each (um2) | Total (um2) |
 |---|---|---|---|
 | `lroc_region` | 12,288 | 179.9 | 2,210,464 |
 | `lroc_ccol` without regions | 32 | 2,126.1 | 68,036 |
-| `lroc_eoc` | 32 | 3,298.4 | 105,548 |
-| `lroc_lumi` with its two RAM macros | 1 | 6,990.0 | 6,990 |
-| `lroc_trig` | 1 | 4,002.8 | 4,003 |
-| `lroc_evb` with `lroc_evb_tree` | 1 | 1,497.8 | 1,498 |
-| `lroc_lane` | 4 | 329.3 | 1,317 |
-| `lroc_mon` | 1 | 855.9 | 856 |
-| `lroc_cfg` | 1 | 414.9 | 415 |
-| `lroc_lumi_sum` | 1 | 297.0 | 297 |
-| `lroc_cmd` | 1 | 98.6 | 99 |
-| `lroc_stripe`, `lroc_phase`, `lroc_rst`, top-level cells | 1 each | | 36 |
-| Whole chip | | | 2,399,558 |
+| `lroc_eoc` | 32 | 3,298.0 | 105,537 |
+| `lroc_lumi` with its two RAM macros | 1 | 6,992.2 | 6,992 |
+| `lroc_trig` | 1 | 4,003.2 | 4,003 |
+| `lroc_merge` and the other top-level cells | 1 | 1,690.5 | 1,691 |
+| `lroc_evb` with `lroc_evb_tree` | 1 | 1,517.5 | 1,518 |
+| `lroc_lane` | 4 | 339.0 | 1,356 |
+| `lroc_mon` | 1 | 874.7 | 875 |
+| `lroc_cfg` | 1 | 422.1 | 422 |
+| `lroc_lumi_sum` | 1 | 296.3 | 296 |
+| `lroc_cmd` | 1 | 99.4 | 99 |
+| `lroc_stripe`, `lroc_phase`, `lroc_rst` | 1 each | | 30 |
+| Whole chip | | | 2,401,318 |
 
 ### Protocol models and proofs
 
@@ -177,11 +182,11 @@ not changed since their layouts, and the periphery's RTL is that of this README'
 |---|---|---|---|---|---|---|---|---|---|
 | Region | `8c65077` | 1,363 | 23.0 x 23.0 | 1,604 of 1,604 | 0 | +1,411.8 | +1,458.1 | +58.1 | +27.2 |
 | Core column | `fbfef30` | 15,928 and 384 regions | 470.0 x 702.0 | 169,078 of 169,078 | 0 | +88.0 | +299.6 | +17.6 | +26.1 |
-| Periphery | `bc5de49` | 95,397 synthesized, 2 RAM macros among them | 230.3 x 230.3 | 102,459 of 102,459 | 0 | +42.7 | +258.2 | +49.7 | +20.0 |
+| Periphery | `cd84be5` | 106,553 synthesized, 2 RAM macros among them | 239.6 x 239.6 | 112,955 of 112,955 | 0 | +35.8 | +247.3 | +56.8 | +23.0 |
 
 `make pnr-equiv` proved the routed region (1,517 cells, 3 s) and core column of `fbfef30` (140,610
-cells, 397 s) equal to their RTL on commit `e6a1d82`, and the routed periphery of `bc5de49` (102,011
-cells, 22 s) on that commit.
+cells, 397 s) equal to their RTL on commit `e6a1d82`, and the routed periphery of `cd84be5` (112,464
+cells, 35 s) on that commit.
 
 ### Netlist checks
 
@@ -283,8 +288,8 @@ Every feature not yet complete, test not yet passing and check not yet met is li
 
 - The RAM macro has one Liberty file (0.7 V, 25 C), used at WC and BC alike, and no GDS, so the macros are empty in the periphery's GDS.
 - `bash .ci/run` scales to about 10,390 s of CPU time on the slow machine, 3.8% under the budget of 10,800 s, a margin smaller than the changes of this machine's speed between runs. The largest costs are the builds (1,222 s here), the full-matrix runs (1,012 s, of which `target_trailer` 332 s) and the two-column runs (1,040 s).
-- The periphery layout meets BC hold by 20.0 ps, the router's repair margin, and WC setup by 42.7 ps.
-- The rows m52 and m55 left the planted-fault table (line gone, does not build), so their faults are neither killed nor proved equivalent.
+- The periphery layout meets BC hold by 23.0 ps, near the router's repair margin, and WC setup by 35.8 ps.
+- The rows m45, m52 and m55 left the planted-fault table (m45 and m52 because their lines are gone, m45's padding bits now holding the luminosity header's chip ID, and m55 because it does not build), so their faults are neither killed nor proved equivalent.
 - The top-level model does not follow a two-copy upset of `LUMI_CTRL`, so `make netlist-upset` and `top2_err_scrub` upset one copy of it only.
 - The top-level model accepts a desync count of 0 or 1 for an upset stamp that a BCR reloads with the checks on, skips the stamp reload after a matrix reset for upset regions, and counts one desync per upset.
 - `top2_lumi_losses` holds the background hits off for about 37% of its run and reloads the stamps at crossing 4,901 whatever the seed. It and `top2_lumi_reset_periphery` have no simulator copy.
@@ -305,3 +310,9 @@ Every feature not yet complete, test not yet passing and check not yet met is li
 - The luminosity unit's bench changes `k` or disables counting only away from orbit starts and compares `status` and `nibble` within two crossings.
 - The top-level model cannot decide the hits of a core column that is masked while it may be draining them, and fails such a run as undecided.
 - No frame sequence can lose lock inside a register access, because the first bad data frame aborts it, so the rows of interface section 11 on lock loss inside an access are covered by an abort followed by a loss of lock.
+- A slip of the deserializer or a restart of the neighbor is seen only at the first invalid header after it, so about two blocks with corrupted payloads reach the merging input's classification and some are forwarded, each followed by a break block (interface section 12.5). A corrupted block that reads as a service block of the neighbor, or corrupted blocks that complete the neighbor's open event before the break, are not discarded by a receiver. `two_merge_slip`, which requires that no corrupted block is forwarded, is a listed known issue.
+- The testbench's receiver of forwarded blocks is switched off in `two_merge_slip_spec`, which decodes the neighbor's blocks and the break blocks itself, and no test sees a corrupted block that reads as a service block of the neighbor.
+- Only one merging test (`top2_merge_forward`) runs on the netlist, and the two-chip tests run on the two-column RTL only.
+- The merging unit's random bound test (`merge_queue_bound`) draws its streams from a looser form of the no-loss bound, so the exact bound is tested at the worst phase by `merge_queue_beyond` alone.
+- The merging unit is synthesized into the top level's cells, so synthesis gives it no area line of its own.
+- The top-level model can mispredict `STATUS` bit 5 in a monitoring block sampled near the first trigger after a periphery reset at short `MON_INTERVAL`, so the behavioral-neighbor tests send their first triggers before monitoring starts.
