@@ -609,6 +609,45 @@ Lumi data       55:52    ``lroc_lumi_read``, as the word enters its block FIFO
 The chip ID changes only in a periphery reset, which empties every queue of service blocks, so no
 block carries an earlier ID. The luminosity proofs take the chip ID as constant for the same reason.
 
+3.14 Merging unit
+-----------------
+
+``lroc_merge`` holds the receiver (``lroc_merge_rx``), the forwarding queue with the gap and break
+logic (``lroc_merge_queue``) and the five merging counters. The receiver works in fixed phases of each
+crossing, listed below. A block takes about two crossings on the input, so one block at most is cut
+in a crossing, and every stage has the rest of the crossing to settle.
+
+======= ===================================================================================
+Phase   Step
+======= ===================================================================================
+9       ``merge_i`` sampled, like ``cmd_i``
+0       the word appended to the gearbox, 98 bits with the fill below one block
+1       a slip asked for by the previous block drops the oldest bit left
+2       a block cut when 66 bits or more are held
+3       sync header checked, lock, unlock window and run of valid headers stepped, payload
+        descrambled from the received bits
+4       block classified by type and chip ID, counter events formed
+5       block written into the queue, or its gap and break recorded
+6       ``m_fwd_valid`` seen by lane 0, which picks in phase 7
+======= ===================================================================================
+
+One run counter of valid headers serves the lock search and the qualification, because a slip
+follows only an invalid header, which clears the run. A block whose header is valid while the run
+already stands at 63 is qualified. ``FORWARD`` is sampled in phase 4, one phase before a block can
+be written, so the break of an enable never meets a block at the queue's single write port. A block
+whose last bit arrives in crossing ``c`` is offered to lane 0 in phase 6 of ``c + 1``, and leaves
+lane 0 by ``c + 7`` when lane 0's next two picks go to a service block and to it.
+
+The queue holds 40 entries of 66 bits that shift towards the head, so the block offered to lane 0
+comes from a register. An entry freed by a take is written from the next cycle on, and a break owed
+while the queue is full takes the first freed entry ahead of any block of that cycle. These two rules
+set the exact no-loss bound of interface 12.4. ``N`` input slots span ``2.0625 (N - 1)`` crossings,
+in which lane 0 picks at least ``N - 2`` times at the worst phase, and its service share takes at
+most ``ceil((N - 2) / 8)`` of those picks. The unit bench searches the 17,424 relative phases of the
+neighbor's offset, lane 0's fill and the service share and finds 307 blocks in 307 slots the shortest
+burst that loses a block (``merge_queue_beyond``). The break's dropped count is kept with its
+successor, so no adder lies between the block's flags and the queue entries.
+
 4 Protocol models
 =================
 
@@ -806,6 +845,13 @@ leave them reachable.
    region twice in a record                            size                      k-induction 4
    (``f_tree_event``,
    ``f_tree_region``, four helpers)
+11 Forwarded blocks leave in order and  merge_order    ``lroc_merge``, queue of  smtbmc yices,    Proved (3 s)
+   once, and the breaks between two                    4 entries                 k-induction 8
+   forwarded blocks equal the gaps
+   begun between them, less those
+   discarded by clearing ``FORWARD``
+   (``f_order``, ``f_gap_out``,
+   ``f_brk_out``, 17 helpers)
 -- Region cases reached                 region_reach   as 1                      smtbmc yices,    All 5 reached
                                                                                  cover 12
 -- Trigger-table cases reached          trig_reach     as 4                      smtbmc yices,    All 5 reached
@@ -884,6 +930,16 @@ zero and that a nibble starts in an all-zero bank. All three are k-induction wit
 and RAM contents, which bind internal registers under ``FORMAL`` only. With the readout's clear
 removed, or with the swap ignoring a busy readout, a 40-step bounded run finds a counterexample at
 step 13 and step 20.
+
+The merging proof runs the whole unit with ``merge_i``, ``FORWARD``, ``CNT_CLEAR`` and lane 0's take
+free in every cycle after the reset. A forwarded block's place in the queue is followed by the
+checker from its entry, and a copy of the gap state written from interface 12.5 counts the gaps
+begun and the breaks queued. A gap that ``FORWARD`` clears after its break was queued and that a set
+of ``FORWARD`` follows gives two breaks between the same two forwarded blocks, so the property counts
+breaks against gaps, not against one. Lock takes 64 blocks, so the 8-step base case reaches no
+forwarded block, and the result rests on the induction. Six faults planted in copies of the queue
+(a gap never ended, a block queued while a break is owed, a wrong tail, a late break, no discard, a
+level not lowered) each failed the proof.
 
 6 Coverage
 ==========

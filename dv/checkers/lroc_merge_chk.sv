@@ -529,6 +529,20 @@ module lroc_merge_chk (
 
   c_lock_lost :
   cover property (@(posedge clk_per) disable iff (check_off) ev_lock);
+
+  // the first block forwarded after a break is a tagged event start
+  reg after_break_reg;
+
+  always @(posedge clk_per) begin
+    if (rst_per) after_break_reg <= 1'b0;
+    else if (brk_write) after_break_reg <= 1'b1;
+    else if (blk_write) after_break_reg <= 1'b0;
+  end
+
+  c_start_resume :
+  cover property (@(posedge clk_per) disable iff (check_off)
+      blk_write && after_break_reg && (write_block[FRAME_W-1-:`LROC_SYNC_W] == `LROC_SYNC_DATA) &&
+      write_block[`LROC_TB_START]);
 `endif
 
 endmodule

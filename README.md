@@ -170,6 +170,7 @@ document, section 5.
 | Luminosity unit, 4 words a bank: sweep, accumulation and readout never share a bank, each count is added to exactly one bin, every word read out is cleared | proved (k-induction, depth 10) | `make formal` |
 | Luminosity unit, 4 words a bank: a header is followed by the data blocks of words 0 to (B - 1) / 2 in order | proved (k-induction, depth 8) | `make formal` |
 | Luminosity unit, 4 words a bank: each data block carries the counts added to its bin since the bank was cleared, bins at or above B are zero | proved (k-induction, depth 8) | `make formal` |
+| Merging unit, queue of 4: forwarded blocks leave in order and once, and the breaks between two forwarded blocks equal the gaps begun between them, less those discarded by clearing `FORWARD` | proved (k-induction, depth 8) | `make formal` |
 
 ### Layout
 
