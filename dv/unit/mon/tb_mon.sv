@@ -40,6 +40,7 @@ module tb_mon;
   localparam int ST_DESYNC = 2;
   localparam int ST_STAMPS = 3;
   localparam int ST_MERGE_LOCKED = 6;
+  localparam int ST_LAST = 6;
 
   // chip ID of the service blocks, bits 3:0 of a monitoring block and 31:28
   // of a register block
@@ -413,6 +414,8 @@ module tb_mon;
             "merging counter 0x%02h in the monitoring rotation", svc_seen[27:20]));
       check(!lock_check || (svc_seen[40+ST_MERGE_LOCKED] == merge_locked),
             "monitoring block status without the merging lock");
+      check(svc_seen[55:41+ST_LAST] == 0, $sformatf(
+            "monitoring block status 0x%04h, bits 15:%0d not zero", svc_seen[55:40], ST_LAST + 1));
       n_watched++;
     end
     if (order_on) begin
@@ -756,6 +759,8 @@ module tb_mon;
       read_reg(`LROC_REG_STATUS, value);
       check(value[ST_MERGE_LOCKED] == merge_locked, $sformatf(
             "STATUS bit 6 reads %0d, merging lock %0d", value[ST_MERGE_LOCKED], merge_locked));
+      check(value[15:ST_LAST+1] == 0, $sformatf(
+            "STATUS reads 0x%04h, bits 15:%0d not zero", value, ST_LAST + 1));
       for (int k = 0; k < 5; k++) begin
         read_reg(`LROC_REG_CNT_MRG_HDR + k, value);
         check(value == merge_counts[k], $sformatf("merging counter 0x%02h reads 0x%04h, expected 0x%04h",
