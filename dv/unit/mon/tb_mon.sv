@@ -759,8 +759,8 @@ module tb_mon;
       read_reg(`LROC_REG_STATUS, value);
       check(value[ST_MERGE_LOCKED] == merge_locked, $sformatf(
             "STATUS bit 6 reads %0d, merging lock %0d", value[ST_MERGE_LOCKED], merge_locked));
-      check(value[15:ST_LAST+1] == 0, $sformatf("STATUS reads 0x%04h, bits 15:%0d not zero", value,
-                                                ST_LAST + 1));
+      check(value[15:ST_LAST+1] == 0, $sformatf(
+            "STATUS reads 0x%04h, bits 15:%0d not zero", value, ST_LAST + 1));
       for (int k = 0; k < 5; k++) begin
         read_reg(`LROC_REG_CNT_MRG_HDR + k, value);
         check(value == merge_counts[k], $sformatf("merging counter 0x%02h reads 0x%04h, expected 0x%04h",
