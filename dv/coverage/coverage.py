@@ -71,19 +71,30 @@ def main(out):
     result = {name: open(f"{out}/result/{name}").read().strip()
               if os.path.isfile(f"{out}/result/{name}") else "no result" for name in tests}
     missing = [name for name in tests if not os.path.isfile(f"{out}/coverage/{name}.dat")]
+    # A listed known issue that fails stops before its data is written, so it is
+    # named and left out rather than counted as a run that lost its data.
+    listed = os.environ.get("TEST_LIST", "dv/tests.list")
+    known_names = {cols[0] for cols in (line.split() for line in open(listed))
+                   if len(cols) >= 8 and not cols[0].startswith("#") and cols[7] == "known"}
+    known = [name for name in missing if name in known_names]
+    for name in known:
+        print(f"coverage: no data from {name}, a listed known issue: {result[name]}")
+    missing = [name for name in missing if name not in known]
     for name in missing:
         print(f"coverage: no data from {name}: {result[name]}")
     if not tests:
         fail(f"no instrumented run in {out}")
     if missing:
         fail(f"{len(missing)} of {len(tests)} instrumented runs left no data")
-    failed = [name for name in tests if not result[name].startswith("pass")]
+    failed = [name for name in tests
+              if not result[name].startswith("pass") and name not in known_names]
     for name in failed:
         print(f"coverage: {name} did not pass: {result[name]}")
 
     merged = f"{out}/coverage.dat"
     subprocess.run(["verilator_coverage", "--write", merged,
-                    *[f"{out}/coverage/{name}.dat" for name in tests]], check=True)
+                    *[f"{out}/coverage/{name}.dat" for name in tests if name not in known]],
+                   check=True)
 
     # lines and arms of rtl/, hit in any instance
     rules, covers = read_exclusions(), checker_covers()
