@@ -960,7 +960,9 @@ Continuous assignments without a condition carry no point in Verilator. Every ar
 point that several instances, parameter sets or models share is counted once, and is hit when any of
 them hit it.
 
-The target fails when an instrumented run left no data or did not pass, when line or branch coverage
+A run of a listed known issue (``dv/tests.list``) that fails stops before it writes its data, so the
+target names it and leaves it out of the figures. The target fails when any other instrumented run
+left no data or did not pass, when line or branch coverage
 is below 90%, when a labelled cover point of ``dv/checkers/`` is missing from the data or not hit,
 when an exclusion matches no point, and on any line of the data that it cannot read. It prints a
 ``FIGURE`` line with both totals and writes the missed lines and branches to
@@ -1848,6 +1850,28 @@ in 230.7 s of CPU time before and 54.2 s after (m05 from 87.7 s to 18.5 s and m6
 24.3 s), each tree with ``MUTANT_JOBS=1 NPROC=1`` on a core of its own, side by side, with the same
 four verdict lines. Each new proof failed, as it should, against a fault of the same register that
 shows at the ports, and without the added wrapper logic.
+
+Release 1.4 adds the merging unit's bench (a build of 125 s and 25 runs of about 75 s), 31 two-column
+and two-chip tests, the full-matrix run ``target_merge`` (122 s) and 20 planted faults, and took two
+passes at savings: the small unit benches compiled as one file, the full-matrix model and the core
+column bench in 8 file groups, and the fault proofs above, about 330 s of CPU time here in all. The
+run of commit ``6dbd56a`` took 5,667 s beside release 1.2's 6,256 s, both on four cores, which scales
+to about 11,550 s on the slow machine, over the budget. That commit's table held no proof for m71,
+whose proof took a further few hundred seconds in the run of the README. The largest costs of the pair
+run are listed below.
+
+============================================== ======= ===============
+Group                                          Runs    CPU time (s)
+============================================== ======= ===============
+Verilator builds                               16      1,421
+Full-matrix runs                               38      1,223
+Two-column runs in Verilator                   101     933
+Unit runs in Verilator                         167     523
+Two-column runs in the simulator               15      374
+Two-chip runs                                  26      314
+Unit runs in the simulator                     46      53
+Lint, elaboration, proofs, coverage, faults            827
+============================================== ======= ===============
 
 9.5 Target runs
 ---------------

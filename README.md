@@ -99,6 +99,10 @@ from the trigger crossing. The figures come from the CI run given below.
 | Mean one-crossing event at design occupancy (same run) | under 200 bits | 170.3 bits of records with sync headers, 188.5 bits sent with padding at the default hold, 14.7% of one lane at 1 MHz | `target_trailer` |
 | Luminosity in the same run, full 3,564-bunch orbit, k = 4 | every bin equal to the model's, no nibble extended, through the swap after nibble 0's readout | nibble 0 (16 orbits) equal in all 3,564 bins, 210,193 counts, read out in 29,404 crossings, not extended; nibble 1's header number 1, 16 orbits, not extended | `target_trailer` |
 | Register-read latency, two chips on one line, lane 0 shared with monitoring blocks | 40 crossings or fewer | 33 crossings on one chip, 18 on the other | `two_registers` |
+| Trailer after its trigger with a neighbor at design occupancy merged into lane 0, 1,000 triggers at 1 MHz Poisson, one-crossing windows, one lane, tagged | 80 crossings or fewer | 73 crossings at most | `target_merge` |
+| Loss on either chip (same run) | none | none: 1,000 events with 3,595 hits of the chip compared, 3,292 of 3,292 neighbor blocks forwarded and its 1,000 events decoded whole, one break block (forwarding enabled) | `target_merge` |
+| Register read of the neighbor answered on this chip's lane 0 | interface 12.4: `R + 40 + d + 8` | 44 crossings at most over 83 reads, against 53 for a link delay `d` of 5 | `two_merge_registers` |
+| Forwarding queue, 40 blocks, at the worst phase with lane 0's service share full | no loss up to `38 + floor((7 N + 2) / 8)` forwardable blocks in `N` slots, exact | 306 blocks in 306 slots lost none, 307 lost one with one break block | `merge_queue_beyond` |
 
 The same targets in the tree format (`MODE` bit 1) are measured on seeds of their own.
 
@@ -112,6 +116,10 @@ The same targets in the tree format (`MODE` bit 1) are measured on seeds of thei
 | Trailer after its trigger, 2,000 triggers at 1 MHz Poisson, one-crossing windows, one lane | 80 crossings or fewer | 41 crossings at most | `target_tree_trailer` |
 | Hit loss at design occupancy (same run) | none | none, 7,352 hits read out and compared | `target_tree_trailer` |
 | Mean one-crossing event at design occupancy | under 200 bits | 168.7 bits of records with sync headers, 186.6 bits sent with padding at the default hold, 14.6% of one lane at 1 MHz | `target_tree_trailer` |
+
+On a tagged chip (`target_merge`) the mean one-crossing event at design occupancy is 181.4 bits of
+records with sync headers and 214.0 bits sent with its block closed at the trailer, 16.7% of one lane
+at 1 MHz, and the two chips of a merged link take 33.7% of lane 0.
 
 At three times design occupancy the mean one-crossing event, records with their sync headers, is
 343.1 bits over 500 events in the region format (`target_overflow`) and 321.2 bits over 40 events in
@@ -217,52 +225,40 @@ below.
 
 | Quantity | Figure | Target |
 |---|---|---|
-| Lines of `rtl/` | 2,114 of 2,114 (100.0%) | `make coverage` |
-| Branches of `rtl/` | 883 of 884 (99.9%), one range excluded | `make coverage` |
-| Cover points of the checkers | 111 of 111 hit, 238 instrumented runs | `make coverage` |
-| Planted faults | 69 rows: 61 killed, 6 proved equivalent by eqy, and 2 that left the table (m52, whose line is gone, and m55, which does not build), none waived | `make mutants` |
+| Lines of `rtl/` | 2,308 of 2,308 (100.0%) | `make coverage` |
+| Branches of `rtl/` | 996 of 997 (99.9%), one range excluded | `make coverage` |
+| Cover points of the checkers | 134 of 134 hit, 294 instrumented runs, the failing known issue `two_merge_slip` left out | `make coverage` |
+| Planted faults | 89 rows: 78 killed, 8 proved equivalent by eqy, and 3 that left the table (m45 and m52, whose lines are gone, and m55, which does not build), none waived | `make mutants` |
 
 ### Continuous integration
 
-The stage times below come from one `bash .ci/run` from a clean clone with an empty HOME, on the
-8-core machine, on commit `5c9eb1c`, whose RTL and tests are those of this README's commit.
+The stage times below come from one `bash .ci/run` from a clean clone with an empty HOME, alone on
+the 8-core machine, on commit `24c3103`, whose RTL and tests are those of this README's commit.
 
 | Stage | Wall time | Target |
 |---|---|---|
-| Lint | 30 s | `make lint` |
-| Elaboration check | 8 s | `make elab` |
-| Proofs, 15 of 15 passed | 78 s | `make formal` |
-| Tests, 327 passed and 0 failed | 656 s | `make test` |
+| Lint | 40 s | `make lint` |
+| Elaboration check | 9 s | `make elab` |
+| Proofs, 16 of 16 passed | 57 s | `make formal` |
+| Tests, 392 passed and 0 failed, one known issue failing | 480 s | `make test` |
 | Coverage | 2 s | `make coverage` |
-| Planted faults, 69 rows | 125 s | `make mutants` |
-| Whole run | 899 s (15.0 minutes), 5,158 s of CPU time | `bash .ci/run` |
+| Planted faults, 89 rows | 248 s | `make mutants` |
+| Whole run | 836 s (13.9 minutes), 4,498 s of CPU time | `bash .ci/run` |
 
-The CPU time is measured in a run of that commit made side by side with a run of release 1.2 (commit
-`68e81ba`), both from clean clones and held to four cores each, and is scaled by the ratio of
-release 1.2's CPU time on the slow machine to its CPU time in the pair (design document, section
-9.4). The CPU time of this commit's run in the pair is listed below by group.
-
-| Group | Runs | CPU time (s) |
-|---|---|---|
-| Full-matrix tests, target and stress runs in Verilator | 37 | 1,012 |
-| Two-column tests in Verilator with coverage | 86 | 684 |
-| Two-column tests in the simulator | 15 | 356 |
-| Two-chip tests in Verilator | 16 | 128 |
-| Unit tests in Verilator with coverage | 136 | 438 |
-| Unit tests in the simulator | 37 | 43 |
-| Verilator builds (longest: core column bench 253 s, full matrix 236 s, two chips 220 s, two columns 160 s) | 15 | 1,222 |
-| Lint, elaboration check, proofs, coverage, planted faults and the runner | | 778 |
-| Whole `bash .ci/run`, user and system time of all its processes | | 4,660 |
-
-The scaling to the slow machine is given below.
+The CPU time is measured in a run made side by side with a run of release 1.2 (commit `68e81ba`),
+both from clean clones and held to four cores each, and is scaled by the ratio of release 1.2's CPU
+time on the slow machine to its CPU time in the pair (design document, section 9.4). The pair was run
+on commit `6dbd56a`, whose table had no proof yet for m71, the longest single job of the planted
+faults (about 240 s in the run above).
 
 | Quantity | Figure |
 |---|---|
-| Release 1.2's run in the pair | 5,719 s of CPU time |
+| Commit `6dbd56a`'s run in the pair | 5,667 s of CPU time |
+| Release 1.2's run in the pair | 6,256 s of CPU time |
 | Release 1.2's run on the slow machine | 12,752 s of CPU time |
-| Slow machine against the machine of the pair | 2.23 times as slow |
-| This commit's run, scaled to the slow machine | about 10,390 s of CPU time, against the budget of 10,800 s |
-| The same, with both cores of the slow machine busy throughout | about 87 minutes |
+| Slow machine against the machine of the pair | 2.04 times as slow |
+| Commit `6dbd56a`'s run, scaled to the slow machine | about 11,550 s of CPU time, over the budget of 10,800 s |
+| The same with m71's proof, with both cores of the slow machine busy throughout | about 100 minutes, within CI's 120-minute limit |
 
 ## Releases
 
@@ -278,17 +274,19 @@ own `bash .ci/run` passed. The releases are listed below.
 | 1.1 | Record release 1.1 and its sign-off figures in the README | the binary-tree hit format beside the region format, with its format bit, tree unit, model, tests, targets, proof, cover points and planted faults |
 | 1.2 | Record release 1.2 and its sign-off figures in the README | region hit counts for luminosity: per-bunch histograms in nibbles of 2^k orbits from two RAM-macro banks, sent as luminosity blocks on lane 0, with their registers, model, unit and top-level tests, full-matrix target, proofs, cover points and planted faults, and the layout of the periphery with its two macros |
 | 1.3 | Record release 1.3 and its sign-off figures in the README | chip-ID addressing on a shared command line: strap pins taken into a voted chip-ID register, read requests, clears and register accesses addressed to one chip or to all (ID 15), line registers written only by ID 15, the first trigger after a periphery reset taken without a tag check, the chip ID in register blocks, with a decoder unit bench, addressing in the model and the random tests, a two-chip testbench, cover points, planted faults and the periphery layout |
+| 1.4 | Record release 1.4 and its sign-off figures in the README | the merging input: a neighbor chip's lane received, locked, descrambled and qualified, its blocks forwarded on lane 0 through a 40-block queue with break blocks at every gap, tagged blocks from a strap with the chip ID and an event-start bit, the chip ID in every control block, with a unit bench, a two-chip testbench, behavioral-neighbor tests, a merged full-matrix run, a proof, cover points, planted faults, the periphery layout and the netlist checks |
 
 Release 0.3 was cut with two checks outside CI unmet (the routed core column's proof and 11.0 ps of
-full-chip `clk_per` slack). Releases 1.0 to 1.3 passed every check of CI and of `make synth`,
-`make pnr`, `make pnr-equiv` and `make netlist-checks` on their RTL.
+full-chip `clk_per` slack). Releases 1.0 to 1.4 passed every check of CI and of `make synth`,
+`make pnr`, `make pnr-equiv` and `make netlist-checks` on their RTL, and release 1.4 was cut with CI's
+CPU budget missed (known issues).
 
 ## Known issues
 
 Every feature not yet complete, test not yet passing and check not yet met is listed below.
 
 - The RAM macro has one Liberty file (0.7 V, 25 C), used at WC and BC alike, and no GDS, so the macros are empty in the periphery's GDS.
-- `bash .ci/run` scales to about 10,390 s of CPU time on the slow machine, 3.8% under the budget of 10,800 s, a margin smaller than the changes of this machine's speed between runs. The largest costs are the builds (1,222 s here), the full-matrix runs (1,012 s, of which `target_trailer` 332 s) and the two-column runs (1,040 s).
+- `bash .ci/run` misses its CPU budget: commit `6dbd56a` scales to about 11,550 s of CPU time on the slow machine against 10,800 s, and m71's proof adds about 240 s more here, after two passes of savings (design document, section 9.4). The largest costs are the builds (1,421 s in the pair), the full-matrix runs (1,223 s) and the two-column runs (1,307 s).
 - The periphery layout meets BC hold by 23.0 ps, near the router's repair margin, and WC setup by 35.8 ps.
 - The rows m45, m52 and m55 left the planted-fault table (m45 and m52 because their lines are gone, m45's padding bits now holding the luminosity header's chip ID, and m55 because it does not build), so their faults are neither killed nor proved equivalent.
 - The top-level model does not follow a two-copy upset of `LUMI_CTRL`, so `make netlist-upset` and `top2_err_scrub` upset one copy of it only.
