@@ -964,9 +964,9 @@ A run of a listed known issue (``dv/tests.list``) that fails stops before it wri
 target names it and leaves it out of the figures. The target fails when any other instrumented run
 left no data or did not pass, when line or branch coverage
 is below 90%, when a labelled cover point of ``dv/checkers/`` is missing from the data or not hit,
-when an exclusion matches no point, and on any line of the data that it cannot read. It prints a
-``FIGURE`` line with both totals and writes the missed lines and branches to
-``build/coverage/report.txt``.
+when an exclusion's first line does not read as it quotes or the exclusion matches no point, and on
+any line of the data that it cannot read. It prints the figures of each RTL file, the missed lines
+and branches and the count of each cover point, and ends with a line that gives both totals.
 
 6.2 Results
 -----------
@@ -977,17 +977,11 @@ The figures of the current RTL are given in the README, from the ``make coverage
 6.3 Exclusions
 --------------
 
-Each exclusion is a line of ``dv/coverage/exclusions.txt`` with the file, the line range and the
-reason. There is one.
-
-=================== ======== ==================================================================
-File                Lines    Reason
-=================== ======== ==================================================================
-``lroc_evb.v``      334-342  Foreign end-marker arm. The matrix drains one event at a time, so
-                             every end marker carries the tag being built (interface section 5.9)
-=================== ======== ==================================================================
-
-Without it, line coverage is 1,561 of 1,566 and branch coverage 635 of 639.
+Each exclusion is a line of ``dv/coverage/exclusions.txt`` with the file, the line range, the text of
+the range's first line and the reason. The target compares that text with the RTL, so a range that
+lines added above it have moved fails the run instead of leaving out other code. No exclusion is
+listed. The builder's foreign end-marker arm, which no sequence at the ports reaches, is reached by
+the builder's unit bench (``evb_marker_error``).
 
 6.4 Cover points
 ----------------

@@ -12,6 +12,7 @@ import sys
 TARGET = 90.0
 EXCLUSIONS = "dv/coverage/exclusions.txt"
 ARMS = {"if", "else", "elsif", "case", "cond_then", "cond_else"}
+ROW_RE = re.compile(r'(\S+)\s+(\d+(?:-\d+)?)\s+"([^"]+)"\s+(\S.*)')
 LABEL_RE = re.compile(r"\b(\w+)\s*:\s*cover\s+property\b")
 
 
@@ -45,11 +46,18 @@ def read_points(path):
 def read_exclusions():
     rules = []
     for number, line in enumerate(open(EXCLUSIONS), 1):
-        cols = line.split(None, 2)
-        if cols and not line.startswith("#"):
-            if len(cols) < 3 or not re.fullmatch(r"\d+(-\d+)?", cols[1]):
-                fail(f"{EXCLUSIONS}:{number}: expected file, line range and reason")
-            rules.append(dict(file=cols[0], lines=lines_of(cols[1]), where=number, used=0))
+        if not line.strip() or line.startswith("#"):
+            continue
+        match = ROW_RE.fullmatch(line.strip())
+        if not match:
+            fail(f"{EXCLUSIONS}:{number}: expected file, line range, quoted first line and reason")
+        file, span, text = match.group(1, 2, 3)
+        rtl = open(file).read().splitlines() if os.path.isfile(file) else []
+        first = int(span.split("-")[0])
+        found = " ".join(rtl[first - 1].split()) if first <= len(rtl) else "no such line"
+        if found != " ".join(text.split()):
+            fail(f"{EXCLUSIONS}:{number}: {file} line {first} is '{found}', not '{text}'")
+        rules.append(dict(file=file, lines=lines_of(span), where=number, used=0))
     return rules
 
 

@@ -225,8 +225,8 @@ below.
 
 | Quantity | Figure | Target |
 |---|---|---|
-| Lines of `rtl/` | 2,308 of 2,308 (100.0%) | `make coverage` |
-| Branches of `rtl/` | 996 of 997 (99.9%), one range excluded | `make coverage` |
+| Lines of `rtl/` | 2,312 of 2,312 (100.0%), none excluded | `make coverage` |
+| Branches of `rtl/` | 998 of 999 (99.9%), none excluded, the one missed being the saturation of the luminosity orbit count at 2^20 - 1 | `make coverage` |
 | Cover points of the checkers | 134 of 134 hit, 294 instrumented runs, the failing known issue `two_merge_slip` left out | `make coverage` |
 | Planted faults | 89 rows: 78 killed, 8 proved equivalent by eqy, and 3 that left the table (m45 and m52, whose lines are gone, and m55, which does not build), none waived | `make mutants` |
 
