@@ -125,6 +125,8 @@ Reset            Effect
 After either reset the periphery reloads the region stamps. The reload reaches the regions in crossing
 ``E + 1``, and a hit of crossing ``h`` is stored only if ``h >= E``. A trigger whose window starts
 before crossing ``E`` (trigger crossing ``t`` with ``t - L < E``) carries the gap flag in its header.
+The gap flag is decided when the trigger is released, so an event released before a reset keeps its
+header flags, and only its trailer's matrix-reset flag marks it (section 6.4).
 A write to ``LATENCY`` that takes effect in crossing ``D`` works the same way with ``D`` in place of
 ``E``: untagged entries are freed, and a trigger with ``t - L < D`` carries the gap flag.
 The command decoder needs four sync frames to lock after a periphery reset (section 4.2), so the first
@@ -205,7 +207,7 @@ Trigger
    trigger frame is executed whole or not at all, since triggers are released only after the whole
    frame has passed its checks.
 Read request
-   Queues the event with the given tag, in request mode (section 5.6).
+   Queues the event with the given tag, in either mode (section 5.6).
 Clear
    Section 5.8.
 BCR
@@ -298,7 +300,8 @@ bit 4 to see that BCRs are.
 ``L`` is the programmed latency (register ``LATENCY``, 0 to 500). ``W`` is the programmed window
 (register ``WINDOW``, 1 to 4 crossings). A trigger for crossing ``t`` selects the hits whose leading
 edge fell in crossings ``t - L`` to ``t - L + W - 1``. The hit of crossing ``t - L + k`` is tagged with
-window offset ``k``.
+window offset ``k``. ``W`` is taken when the trigger is released, so a ``WINDOW`` write that takes
+effect in crossing ``D`` applies to triggers released in crossing ``D`` or later.
 
 A newer trigger ends the window of an older one. If the trigger for crossing ``t'`` follows the
 trigger for ``t`` with ``t' < t + W``, the older trigger selects only crossings ``t - L`` to
@@ -331,12 +334,13 @@ The rules below decide region overflow exactly. Crossings refer to hit crossings
 ----------------------------
 
 The bunch counter has 12 bits and counts crossings from 0 to ``ORBIT - 1``, then wraps to 0. After a
-periphery reset the bunch count of crossing ``E`` is 0. A BCR
-sets the count of its frame's first crossing ``F`` to 0. If the count that the chip had for crossing
-``F`` was not 0, the BCR is a bunch error. It is counted and sets the bunch-error flag in the next
-header. The first BCR after a periphery reset or after a write to ``ORBIT`` is not checked. Status bit 4
-is set while BCRs are checked, that is from the first BCR after such a reset or write. Every BCR
-also reloads the region stamps, which changes nothing while they are in step.
+periphery reset the bunch count of crossing ``E`` is 0. A BCR sets the count of its frame's first
+crossing ``F`` to 0. If the count that the chip had for crossing ``F`` was not 0, the BCR is a bunch
+error. It is counted and sets the bunch-error flag of the next trigger accepted in crossing
+``F + 5`` or later (section 5.4). The first BCR after a periphery reset or after a write to
+``ORBIT`` is not checked. Status bit 4 is set while BCRs are checked, that is from the first BCR
+after such a reset or write. Every BCR also reloads the region stamps, which changes nothing while
+they are in step.
 
 A write to ``ORBIT`` that takes effect in crossing ``W`` applies from the count of crossing ``W - 4``
 on. A count of the new ``ORBIT - 1`` or more is followed by 0, so a count of crossing ``W - 5`` at or
@@ -377,15 +381,20 @@ Dropping   Timed out, its drop not yet in the matrix
 
 A released trigger finds the slot of its tag. If the slot is Free, the trigger is accepted and the
 slot becomes Pending in the crossing of release. If the slot is not Free, the trigger is lost. A
-slot that becomes Free after its trailer or its drop in crossing ``m`` is Free for a trigger
-released in crossing ``m + 1`` or later. A lost trigger is counted, sets the lost-trigger flag in
-the header of the next accepted trigger, and still takes its tag and event count. A bunch error
-likewise flags the next accepted trigger. The window is complete in the crossing after its last
-tag-bus word is evaluated by the regions, and the slot becomes Tagged, or Requested when it is
-queued. A Requested slot becomes Reading when its drain starts, and Free in the crossing after its
-trailer is handed to the lanes. A queued Pending slot whose drain can start at once skips Requested:
-its drain is written in the crossing of its last tag-bus word's evaluation, and it becomes Reading
-then. A clear in that crossing still frees it, and a clear one crossing later finds it Reading.
+slot that becomes Free after its trailer in crossing ``m`` is Free for a trigger released in
+crossing ``m`` or later, and one that becomes Free after its drop in crossing ``m`` for a trigger
+released in ``m + 1`` or later. A lost trigger is counted, sets the lost-trigger flag in the header
+of the next accepted trigger, and still takes its tag and event count. A bunch error likewise flags
+the next accepted trigger. In request mode that event need not be the next one sent, and the flags
+are lost with an event that is cleared or times out. The window is complete in the crossing after
+its last tag-bus word is evaluated by the regions, and the slot becomes Tagged, or Requested when it
+is queued. A Requested slot becomes Reading when its drain starts, and Free in the crossing after
+its trailer is handed to the lanes, that is placed in the block stream by the builder. This is never
+later than the crossing in which the block that holds the trailer's first bit leaves its lane
+(section 7.2), and that block can leave many crossings later, after the hold of section 6.5 or
+behind other blocks. A queued Pending slot whose drain can start at once skips Requested: its drain
+is written in the crossing of its last tag-bus word's evaluation, and it becomes Reading then. A
+clear in that crossing still frees it, and a clear one crossing later finds it Reading.
 
 5.5 Busy
 --------
@@ -405,29 +414,35 @@ trigger is sent after ``busy_o`` rises. A trigger that finds its slot not Free i
 -----------------------------------
 
 In automatic mode (``MODE[0] = 0``) every accepted trigger is queued when it is accepted. In request
-mode (``MODE[0] = 1``) a read request queues the slot of its tag if it is Pending or Tagged and not yet
-queued. A request that finds the slot Free, Requested, Reading or Dropping, or already queued, is
-refused and counted as a request error. A slot queued while Pending becomes Requested in the crossing
-its window completes. The queue holds up to 64 tags in request order, and events are emitted in that
-order.
+mode (``MODE[0] = 1``) it waits for a read request. The mode is taken when a trigger is accepted, so
+a slot accepted in request mode stays unqueued after ``MODE[0]`` is cleared until it is requested,
+cleared or timed out. A read request, in either mode, queues the slot of its tag if it is Pending or
+Tagged and not yet queued. A request that finds the slot Free, Requested, Reading or Dropping, or
+already queued, is refused and counted as a request error. A slot queued while Pending becomes
+Requested in the crossing its window completes. The queue holds up to 64 tags in request order, and
+events are emitted in that order.
 
 5.7 Timeout
 -----------
 
 A slot that is Tagged and not queued for ``TIMEOUT`` crossings (counted from the crossing it became
-Tagged) enters Dropping. Its tag is dropped in the matrix and it becomes Free in the crossing after the
-regions evaluate the drop. The timeout is counted. ``TIMEOUT = 0`` disables it, and a slot that became
-Tagged while it was 0 never times out. When a read request and the timeout meet on one slot in one
-crossing, the request wins.
+Tagged) times out. Slots time out one per crossing, in the order in which they became Tagged, so a
+slot that falls due with others (after a ``TIMEOUT`` write) stays Tagged until its turn. A read
+request in between queues it and a clear frees it, and neither counts as a timeout. A slot that
+times out enters Dropping and is counted. Its tag is dropped in the matrix and it becomes Free in
+the crossing after the regions evaluate the drop. ``TIMEOUT = 0`` disables it, and a slot that
+became Tagged while it was 0 never times out. When a read request and the timeout meet on one slot
+in one crossing, the request wins, and no slot times out in that crossing.
 
 A ``TIMEOUT`` write that takes effect in crossing ``D`` applies to every Tagged slot from crossing
 ``D + 1``, counted as ever from the crossing each slot became Tagged. A write of 0 holds every timeout
 until a nonzero value is written, and a slot that was Tagged before the write of 0 then times out as
 usual.
 
-The drop is written in the crossing the slot enters Dropping and is evaluated by the regions in the
-next crossing, so a slot that enters Dropping in crossing ``f`` is Free in ``f + 2``. Drops are written
-one per crossing, and the order in which slots that time out in the same crossing are dropped is free.
+The drop is written in the crossing the slot enters Dropping, unless a clear, a hit-cap drop or an
+earlier drop takes that crossing (section 5.9), in which case the slot waits in Dropping. A drop is
+evaluated by the regions in the crossing after it is written, so a slot whose drop is written in
+crossing ``f`` is Free in ``f + 2``.
 
 5.8 Clear
 ---------
@@ -444,11 +459,14 @@ The matrix drains one event at a time, in queue order. A drain starts when its s
 every column has finished the previous drain. It reaches the regions in the latest of three
 crossings: the crossing after the event's last tag-bus word, the crossing after its read request
 takes effect (request mode), and the second crossing after the crossing in which the last column
-wrote the previous event's end marker. Drops go first, and a drop that waits in that crossing delays
-the drain by one crossing. Each column grants one entry per crossing in priority order: lowest
-region row first, then lowest region column, then lowest entry. When a column has no entry of the
-event left, it writes the event's end marker. A masked column stores no hits, drops its entries and
-answers every drain with the end marker alone.
+wrote the previous event's end marker. Drops go first, so the drain waits one crossing for each drop
+written ahead of it, the drop of a slot that times out while it waits included. Each column grants
+one entry per crossing in priority order: lowest region row first, then lowest region column, then
+lowest entry. A column writes the event's end marker in the crossing after its last grant of the
+event, or in the crossing in which the drain reaches the regions when it holds no entry of the
+event. A grant that a full end-of-column FIFO holds back is tried again in the next crossing, so the
+marker still follows the last grant. A masked column stores no hits, drops its entries and answers
+every drain with the end marker alone.
 
 The event builder starts an event when its slot is Reading and it is next in the queue. It writes the
 header, then the hits of columns 0 to ``N_COL - 1`` in column order, then the trailer.
@@ -456,12 +474,14 @@ header, then the hits of columns 0 to ``N_COL - 1`` in column order, then the tr
 5.10 Hit cap
 ------------
 
-An event sends at most ``HIT_CAP`` hits. When the cap is reached, the event's tag is dropped in the
-matrix, so the columns finish at once, and any further hit of the event that reaches the builder is
-discarded. The trailer's hit count is the number of hits sent. If any hit was discarded or dropped,
-the trailer has the truncation flag and the truncated count, so that the hits sent plus the truncated
-count equal the hits that the window selected. An event whose window selected exactly ``HIT_CAP``
-hits or fewer is not truncated.
+An event sends at most ``HIT_CAP`` hits. The builder takes ``HIT_CAP`` when it starts an event, so a
+write applies from the next event that it starts. When the cap is reached, the event's tag is
+dropped in the matrix, so the columns finish at once, and any further hit of the event that reaches
+the builder is discarded. A column that still holds entries of the event when the regions evaluate
+the drop writes its end marker in the next crossing. The trailer's hit count is the number of hits
+sent. If any hit was discarded or dropped, the trailer has the truncation flag and the truncated
+count, so that the hits sent plus the truncated count equal the hits that the window selected. An
+event whose window selected exactly ``HIT_CAP`` hits or fewer is not truncated.
 
 5.11 Injection triggers
 -----------------------
@@ -522,8 +542,8 @@ The header flags have the following meaning.
 Flag          Set when
 ============= ==============================================================================
 tag error     The frame's tag did not match the tag counter (section 5.3)
-bunch error   A bunch error occurred since the previous header
-lost trigger  A trigger was lost since the previous header
+bunch error   A bunch error occurred since the previous accepted trigger (section 5.3)
+lost trigger  A trigger was lost since the previous accepted trigger (section 5.4)
 desync        A region stamp mismatch was found and the stamps have not been in step since
               for one effective latency (section 8.3)
 gap           The window starts before the stamps were valid or before a latency write
@@ -585,11 +605,13 @@ column and goes on, so the event still completes.
 6.5 Packing
 -----------
 
-The next record always follows the previous one, across block boundaries, in both formats. When the builder has sent
-a trailer and no further record is ready, the partial block waits for the next event's header for at
-most ``PACK_HOLD`` crossings and is then closed with padding. A one-crossing event at design occupancy
-has a header, a trailer and 3.7 hits of about 26 bits, about 180 bits with the sync headers, under the
-200-bit figure of the requirements.
+The next record always follows the previous one, across block boundaries, in both formats. When the
+builder has sent a trailer and no further record is ready, the partial block waits for the next
+event's header for at most ``PACK_HOLD`` crossings and is then closed with padding. A write to
+``PACK_HOLD`` applies to a block already waiting, which is closed at once when it has waited that
+long (a write of 0 closes it). A one-crossing event at design occupancy has a header, a trailer and
+3.7 hits of about 26 bits, about 180 bits with the sync headers, under the 200-bit figure of the
+requirements.
 
 A chip strapped to tagged blocks packs its records into the 59-bit record areas of tagged data blocks
 and closes the block that holds an event's trailer at once with padding, without waiting for
@@ -743,22 +765,26 @@ and for striping.
 Lane 0 holds one service block for its next slot. The held block is chosen from the waiting blocks
 in the cycle in which the block held before it is sent, or at once when none is held. A register
 block is chosen first. Otherwise a monitoring or a luminosity block is chosen, and when both wait
-they take turns: the kind that was chosen less recently goes, and a monitoring block goes first after
-a periphery reset. A luminosity block waits in the luminosity unit until it is chosen, and it is
-handed over in the cycle in which it is chosen (section 10.4).
+they take turns: the kind that was chosen less recently goes, and a monitoring block goes first
+after a periphery reset. A luminosity block waits in the luminosity unit until it is chosen, and it
+is handed over in the cycle in which it is chosen (section 10.4).
 
-Register blocks wait in a queue of four, and a register read that finds the queue full is not
-answered. A controller that leaves at least 17 crossings between the register reads that a chip
-executes never fills its queue, and
-the register block of each of its reads leaves lane 0 within 40 crossings of the crossing in which the
-read takes effect, with luminosity counting on or off and at every nibble length. Monitoring blocks
-are sent every ``MON_INTERVAL`` crossings and step through the counters 0x20 to 0x2B and then
-``CNT_LOSS[0]`` to ``CNT_LOSS[N_COL-1]``, starting at 0x20 after a periphery reset. ``CNT_LUMI_EXT``
-and the counters of the merging input (0x38 to 0x3C) are not in this rotation. A monitoring block that cannot leave when it falls due waits. At most one
-monitoring block waits besides the held block, so blocks that fall due meanwhile are merged into that
-one. A monitoring block's status, bunch count and counter value are taken in one crossing, at most 40
-crossings before the block leaves, so the bunch count dates the counter value. A sample taken in the crossing in
-which a BCR or an ``ORBIT`` write takes effect may carry the bunch count from before or after it.
+Register blocks wait in a queue of four, which includes the held block when it is a register block.
+A register read that takes effect in crossing ``D`` is not answered when four register blocks of
+earlier reads leave lane 0 after crossing ``D``. A controller that leaves at least 17 crossings
+between the register reads that a chip executes never fills its queue, and the register block of
+each of its reads leaves lane 0 within 40 crossings of the crossing in which the read takes effect,
+with luminosity counting on or off and at every nibble length. Monitoring blocks are sent every
+``MON_INTERVAL`` crossings and step through the counters 0x20 to 0x2B and then ``CNT_LOSS[0]`` to
+``CNT_LOSS[N_COL-1]``, starting at 0x20 after a periphery reset. ``CNT_LUMI_EXT`` and the counters
+of the merging input (0x38 to 0x3C) are not in this rotation. A monitoring block that cannot leave
+when it falls due waits. At most one monitoring block waits besides the held block, so blocks that
+fall due meanwhile are merged into that one. The rotation advances one counter for each monitoring
+block sent, so a merged block carries the next counter of the rotation and no counter is skipped. A
+monitoring block's status, bunch count and counter value are taken in one crossing, at most 40
+crossings before the block leaves, so the bunch count dates the counter value. A sample taken in the
+crossing in which a BCR or an ``ORBIT`` write takes effect may carry the bunch count from before or
+after it.
 
 8 Matrix services
 =================
@@ -791,32 +817,40 @@ of a command line releases the same automatic triggers in the same crossings.
 8.3 Stamps and desync
 ---------------------
 
-The periphery keeps a reference stamp that advances once per crossing and never jumps. The region
-stamps are reloaded from it on every BCR and after either reset. Every ``DSY_INTERVAL`` crossings the
-periphery reads one region stamp, stepping through all regions, and compares it with the reference.
-A check takes three crossings from request to answer, and a check that falls due while the previous one
-is open is skipped, so ``DSY_INTERVAL`` values of 1 and 2 give a check every third and every fourth
-crossing. Each region is therefore checked once in every ``384 N_COL`` checks, in an order that is not
-specified. A mismatch is counted and sets the desync status. The desync status ends one
-effective latency after the next reload. A header carries the desync status of the crossing in which
-its trigger is released. A reload that changes a region's stamp frees that region's untagged entries
-and counts them as region losses, except an entry that expires in that crossing, which is freed without
-being counted. A region hit allocated in the crossing of such a reload is lost and counted as well.
-A write to ``LATENCY`` frees every untagged entry in the matrix the same way and sets the gap flag as
-section 3.2 gives. The regions use the new latency from the crossing of that reload, so the entry
-freed there without being counted is the one that the new latency expires in that crossing, and an
-entry that the old latency would have expired then is counted as a loss.
+The periphery keeps a reference stamp that advances once per crossing and never jumps. It is 0 in
+the first crossing after the internal periphery reset ends (``E`` after a periphery reset alone),
+counts modulo 512 and is not changed by a matrix reset, a BCR or a ``LATENCY`` write. The region
+stamps are reloaded from it on every BCR and after either reset. Every ``DSY_INTERVAL`` crossings
+the periphery reads one region stamp, stepping through all regions, and compares it with the
+reference. A check takes three crossings from request to answer, and a check that falls due while
+the previous one is open is skipped, so ``DSY_INTERVAL`` values of 1 and 2 give a check every third
+and every fourth crossing. Each region is therefore checked once in every ``384 N_COL`` checks, in
+an order that is not specified. A mismatch is counted and sets the desync status. The desync status
+ends one effective latency after the next reload. A header carries the desync status of the crossing
+in which its trigger is released. A reload that changes a region's stamp frees that region's
+untagged entries and counts them as region losses, except an entry that expires in that crossing,
+which is freed without being counted. A region hit allocated in the crossing of such a reload is
+lost and counted as well. A write to ``LATENCY`` frees every untagged entry in the matrix the same
+way and sets the gap flag as section 3.2 gives. The regions use the new latency from the crossing of
+that reload, so the entry freed there without being counted is the one that the new latency expires
+in that crossing, and an entry that the old latency would have expired then is counted as a loss.
 
 8.4 Pixel configuration access
 ------------------------------
 
 Pixel configuration is reached through ``PIX_ADDR``, ``PIX_DATA`` and ``PIX_CMD``. A write to
-``PIX_CMD`` in crossing ``D`` reaches the regions in crossing ``D + 1``. Read data is in ``PIX_RDATA``
-from crossing ``D + 3`` on. A pixel configuration written this way applies to hits of crossing ``D``
-and later. A write to ``COLMASK_LO`` or ``COLMASK_HI`` taking effect in crossing ``D`` masks or unmasks
+``PIX_CMD`` in crossing ``D`` reaches the regions in crossing ``D + 1``. Read data is in
+``PIX_RDATA`` from crossing ``D + 3`` on. A region stamp read returns the region's stamp of crossing
+``D + 1``, which is the reference stamp of ``D + 1`` while the stamps are in step (section 8.3).
+Write matrix ignores ``PIX_ADDR``, and write core column uses only its core column field. A core
+column of ``N_COL`` or more selects no pixel, and so does a region row above 95 in a write pixel or
+read access, so nothing is written and a read returns 0. Such accesses take the usual time. An
+access whose crossing ``D + 1`` falls from the crossing in which ``rst_bx_n`` falls to crossing
+``E`` of that reset writes nothing and reads 0, and a region stamp read with ``D + 1 = E + 1``
+returns 0 as well. A pixel configuration written this way applies to hits of crossing ``D`` and
+later. A write to ``COLMASK_LO`` or ``COLMASK_HI`` taking effect in crossing ``D`` masks or unmasks
 hits of crossing ``D - 1`` and later, and a masked column frees its stored entries in crossing
-``D + 1``. A stamp check of the desync logic waits while a pixel access is in
-progress.
+``D + 1``. A stamp check of the desync logic waits while a pixel access is in progress.
 
 9 Registers
 ===========
@@ -916,6 +950,41 @@ stamp read returns the stamp in bits 8:0, and a pixel read returns the configura
 
 Every counter is 16 bits wide, saturates at 0xFFFF, and is cleared by a periphery reset and by a
 write to ``CNT_CLEAR``.
+
+Each counted event has a date, and each counter a lag ``n``. A register read or a ``CNT_CLEAR``
+write that takes effect in crossing ``R`` includes every event dated ``R - n`` or earlier and none
+dated later. A read includes an event when the value it returns counts it, and a ``CNT_CLEAR`` write
+when the event is not counted after the write. The events of ``CNT_CORRECT``, ``CNT_MARKERR`` and
+``CNT_TRUNC`` fall in single ``clk_per`` cycles, so one dated ``R`` may be included as well. The
+dates and lags are given in the following table.
+
+=================================== ========================================================== ===
+Counter                             Event date                                                 n
+=================================== ========================================================== ===
+``CNT_FRAMES``                      Crossing ``F + 5`` of the bad frame, of the frame that     1
+                                    aborts an access, or of the eighth bad frame
+``CNT_LOST``, ``CNT_TAGERR``        Release crossing of the trigger                            1
+``CNT_BCERR``, ``CNT_REQERR``       Crossing ``F + 5`` of the BCR or the read request          1
+``CNT_DESYNC``, ``STATUS`` bit 2    Third crossing of the stamp check, in which it is answered 1
+``CNT_BUSY``, ``STATUS`` bit 1      Crossing in which ``busy_o`` is high                       0
+``CNT_CORRECT``                     ``clk_per`` cycle in which a register needed a correction  1
+``CNT_TIMEOUT``                     Crossing in which the slot enters Dropping                 1
+``CNT_STALL``                       Crossing in which the column held back its grant           1
+``CNT_MARKERR``                     Cycle in which the builder takes the end marker            1
+``CNT_TRUNC``                       Cycle in which the builder writes the event's trailer      1
+``CNT_LUMI_EXT``                    Section 10.5                                               --
+0x38 to 0x3C, ``STATUS`` bit 6      Crossing of the ``merge_i`` word that holds the block's    2
+                                    last bit
+``CNT_LOSS[c]``                     Crossing in which the regions evaluate the loss: ``h + 2`` 2
+                                    for a hit of crossing ``h``, the reload's crossing for a
+                                    stamp reload
+=================================== ========================================================== ===
+
+A region hit of crossing ``h`` lost to overflow is therefore first read in crossing ``h + 4``. The
+builder writes a trailer before it hands the trailer to the lanes, so a read includes every
+truncated event whose trailer was handed over in crossing ``R - 1`` or earlier, and possibly some
+whose trailers still wait. An event that falls in the ``clk_per`` cycle of a ``CNT_CLEAR`` write is
+lost to the clear.
 
 10 Luminosity counts
 ====================
@@ -1138,6 +1207,8 @@ Trigger and expiry of the same entry                     The entry is tagged, wh
 Two triggers inside one window                           The newer one takes over the tag bus (section 5.1)
 Read request and timeout on one slot                     The request wins and the slot is queued
 Read request during Dropping                             Refused and counted
+Read request and clear in one crossing                   The clear frees the slot, and the request is refused
+                                                         and counted
 Read request for a Pending slot                          Queued, Requested when the window completes
 Clear during an open window                              The window ends, the slot is freed, its entries are
                                                          dropped in the next crossing
@@ -1150,12 +1221,16 @@ BCR with triggers in flight                              Triggers already releas
 ECR with triggers in flight                              Triggers already released keep their event count
 Injection trigger and command trigger in one crossing    Section 5.11
 Lock lost in the middle of a trigger frame               The frame is bad and none of its triggers is released
-Write to the ``MODE`` format bit under traffic           Takes effect from the next event that the builder
-                                                         starts (section 6.6)
-Register write to a setting in use                       Takes effect for events triggered after it, except
-                                                         ``LATENCY`` (section 8.3), ``LANES`` (section 7.3)
-                                                         and ``TIMEOUT``, which applies to every Tagged
-                                                         slot from the next crossing (section 5.7)
+Write to ``HIT_CAP`` or to the ``MODE`` format bit       Takes effect from the next event that the builder
+under traffic                                            starts (sections 5.10 and 6.6)
+Register write to a setting in use                       Takes effect for triggers released in the crossing
+                                                         in which the write takes effect or later (section
+                                                         5.1), except ``HIT_CAP`` and the format bit (row
+                                                         above), ``PACK_HOLD`` (section 6.5), ``LATENCY``
+                                                         (section 8.3), ``LANES`` (section 7.3), the column
+                                                         masks (section 8.4) and ``TIMEOUT``, which applies
+                                                         to every Tagged slot from the next crossing
+                                                         (section 5.7)
 Register access and stamp check on the column path       The register access goes first
 Seventh hit in a full region                             Lost and counted as a region loss
 Hit while the stamps are invalid or the column masked    Not stored and not counted, as a loss or in the
@@ -1216,10 +1291,12 @@ of this chip's timeout of that tag                       and the slot enters Dro
 ``chip_id_i`` changed while the chip runs                No effect until the next periphery reset
 Forwarded block and held service block at one lane 0     The service block goes when the share allows it, and
 pick                                                     the forwarded block takes the next slot (section 12.4)
-Gap that begins while the forwarding queue is full       The break block enters as soon as an entry frees, ahead
-                                                         of any block arriving then. Blocks arriving before it
-                                                         are lost, counted in ``CNT_MRG_FULL`` when forwardable,
-                                                         and counted in its dropped count (section 12.5)
+Gap that begins while the forwarding queue is full       The break block enters in the crossing in which lane 0
+                                                         takes the next forwarded block. Blocks arriving up to
+                                                         that crossing are lost, counted in ``CNT_MRG_FULL``
+                                                         when forwardable, and counted in its dropped count.
+                                                         Later losses of the gap count in ``CNT_MRG_FULL`` only
+                                                         (section 12.5)
 ``FORWARD`` cleared inside a gap                         A break block already queued is sent. A break not yet
                                                          queued is discarded with the gap. Setting ``FORWARD``
                                                          again begins a new gap with its own break block
@@ -1288,13 +1365,19 @@ sets ``FORWARD``.
 ==================== =======================================================================
 State                Rule
 ==================== =======================================================================
-Not locked           A valid header adds one to the run of valid headers. The 64th valid
-                     header in a row locks. An invalid header clears the run and slips the
-                     block boundary by one bit.
-Locked               Blocks are counted in windows of 64 from the lock. The 16th invalid
-                     header within one window loses lock and slips one bit. A window with
-                     15 or fewer ends with the count cleared. Every invalid header is
-                     counted in ``CNT_MRG_HDR``, and every loss of lock in ``CNT_MRG_LOCK``.
+After reset          The first block begins with bit 31 of the ``merge_i`` word of the first
+                     crossing after the internal periphery reset ends (``E`` after a
+                     periphery reset alone).
+Not locked           A valid header adds one to the run of valid headers, and the block with
+                     the 64th valid header in a row locks. An invalid header clears the run,
+                     and the next block begins 67 bits after the invalid one's first bit.
+Locked               Blocks are counted in windows of 64, the first beginning with the block
+                     after the one that locks. The 16th invalid header within one window
+                     loses lock, and the search starts again with the run cleared at the
+                     block 67 bits after that header's first bit. Other invalid headers
+                     leave the block boundary in place. A window with 15 or fewer ends with
+                     the count cleared. Every invalid header is counted in ``CNT_MRG_HDR``,
+                     and every loss of lock in ``CNT_MRG_LOCK``.
 ==================== =======================================================================
 
 From any alignment, lock takes one slip per invalid header and then 64 valid headers in a row. At a
@@ -1367,10 +1450,10 @@ service blocks at most 25%.
 While forwarding is on, a gap in the forwarded stream begins when ``FORWARD`` is set, at an invalid
 header, at a loss of lock, or when a qualified block that is not idle is dropped (own ID, unknown
 type or full queue). It ends when the next forwarded block enters the queue. Every gap is marked by
-exactly one break block, queued in the cycle in which the gap begins or, when the queue is full, as
-soon as an entry frees, ahead of any block that arrives in that cycle. A cause that arises inside a
-gap whose break block is queued begins no new gap. The break block's payload is given below. Bits
-not listed are zero.
+exactly one break block, queued in the crossing in which the gap begins or, when the queue is full,
+in the crossing in which lane 0 takes the next forwarded block and so frees an entry. A cause that
+arises inside a gap whose break block is queued begins no new gap. The break block's payload is
+given below. Bits not listed are zero.
 
 ======= ================== =========================================================================
 Bits    Field              Value
@@ -1381,8 +1464,8 @@ Bits    Field              Value
                            lost, 5 forwarding enabled, each set when that cause arose from the
                            beginning of the gap until the break block was queued
 15:0    Dropped blocks     Blocks not forwarded, other than qualified idle blocks, from the
-                           beginning of the gap, its first included, until the break block was
-                           queued, saturating at 0xFFFF
+                           beginning of the gap, its first included, up to and including the
+                           crossing in which the break block was queued, saturating at 0xFFFF
 ======= ================== =========================================================================
 
 Clearing ``FORWARD`` stops new blocks from entering the queue, and blocks already in it are sent. A

@@ -285,6 +285,10 @@ CPU budget missed (known issues).
 
 Every feature not yet complete, test not yet passing and check not yet met is listed below.
 
+- The precision per-hit timestamp option of the later work is not built. It has no specification, RTL, model or tests.
+- The trigger table measures a slot's Tagged time in 16 bits, so a slot that waits more than 65,535 crossings under `TIMEOUT = 0` times out late, by a multiple of 65,536 crossings, once a nonzero value is written, where interface section 5.7 has it time out as usual.
+- The top-level model takes `HIT_CAP` when a trigger is released rather than when the builder starts the event (interface section 5.10), and it mispredicts a pixel read at an address outside the matrix, which returns 0 (section 8.4). No test writes `HIT_CAP` between a release and the start of that event, or makes such an access.
+- The top-level model accepts a counter read within eight crossings of the count it predicts, so no test checks the lags of interface section 9.3.
 - The RAM macro has one Liberty file (0.7 V, 25 C), used at WC and BC alike, and no GDS, so the macros are empty in the periphery's GDS.
 - `bash .ci/run` misses its CPU budget: commit `6dbd56a` scales to about 11,550 s of CPU time on the slow machine against 10,800 s, and m71's proof adds about 240 s more here, after two passes of savings (design document, section 9.4). The largest costs are the builds (1,421 s in the pair), the full-matrix runs (1,223 s) and the two-column runs (1,307 s).
 - The periphery layout meets BC hold by 23.0 ps, near the router's repair margin, and WC setup by 35.8 ps.
