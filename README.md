@@ -233,23 +233,27 @@ below.
 ### Continuous integration
 
 The stage times below come from one `bash .ci/run` from a clean clone with an empty HOME, alone on
-the 8-core machine, on commit `24c3103`, whose RTL and tests are those of this README's commit.
+the 8-core machine, on commit `5bfad7c`, whose RTL and tests are those of this README's commit.
 
 | Stage | Wall time | Target |
 |---|---|---|
-| Lint | 40 s | `make lint` |
-| Elaboration check | 9 s | `make elab` |
-| Proofs, 16 of 16 passed | 57 s | `make formal` |
-| Tests, 392 passed and 0 failed, one known issue failing | 480 s | `make test` |
+| Lint | 32 s | `make lint` |
+| Elaboration check | 7 s | `make elab` |
+| Proofs, 16 of 16 passed | 71 s | `make formal` |
+| Tests, 392 passed and 0 failed, one known issue failing | 615 s | `make test` |
 | Coverage | 2 s | `make coverage` |
-| Planted faults, 89 rows | 248 s | `make mutants` |
-| Whole run | 836 s (13.9 minutes), 4,498 s of CPU time | `bash .ci/run` |
+| Planted faults, 89 rows | 316 s | `make mutants` |
+| Whole run | 1,042 s (17.4 minutes), 5,654 s of CPU time | `bash .ci/run` |
+
+The same RTL and tests took 4,498 s of CPU time and 836 s of wall time on commit `24c3103` in an
+earlier run on a machine of the same kind. No side-by-side run was made for commit `5bfad7c`, so the
+scaled figures below are those of commit `6dbd56a`.
 
 The CPU time is measured in a run made side by side with a run of release 1.2 (commit `68e81ba`),
 both from clean clones and held to four cores each, and is scaled by the ratio of release 1.2's CPU
 time on the slow machine to its CPU time in the pair (design document, section 9.4). The pair was run
 on commit `6dbd56a`, whose table had no proof yet for m71, the longest single job of the planted
-faults (about 240 s in the run above).
+faults (276 s in the run above).
 
 | Quantity | Figure |
 |---|---|
@@ -290,7 +294,7 @@ Every feature not yet complete, test not yet passing and check not yet met is li
 - The top-level model takes `HIT_CAP` when a trigger is released rather than when the builder starts the event (interface section 5.10), and it mispredicts a pixel read at an address outside the matrix, which returns 0 (section 8.4). No test writes `HIT_CAP` between a release and the start of that event, or makes such an access.
 - The top-level model accepts a counter read within eight crossings of the count it predicts, so no test checks the lags of interface section 9.3.
 - The RAM macro has one Liberty file (0.7 V, 25 C), used at WC and BC alike, and no GDS, so the macros are empty in the periphery's GDS.
-- `bash .ci/run` misses its CPU budget: commit `6dbd56a` scales to about 11,550 s of CPU time on the slow machine against 10,800 s, and m71's proof adds about 240 s more here, after two passes of savings (design document, section 9.4). The largest costs are the builds (1,421 s in the pair), the full-matrix runs (1,223 s) and the two-column runs (1,307 s).
+- `bash .ci/run` misses its CPU budget: commit `6dbd56a` scales to about 11,550 s of CPU time on the slow machine against 10,800 s, and m71's proof adds about 240 s more here (276 s and 463 s in two runs of commit `5bfad7c`), after two passes of savings (design document, section 9.4). The largest costs are the builds (1,421 s in the pair), the full-matrix runs (1,223 s) and the two-column runs (1,307 s).
 - The periphery layout meets BC hold by 23.0 ps, near the router's repair margin, and WC setup by 35.8 ps.
 - The rows m45, m52 and m55 left the planted-fault table (m45 and m52 because their lines are gone, m45's padding bits now holding the luminosity header's chip ID, and m55 because it does not build), so their faults are neither killed nor proved equivalent.
 - The top-level model does not follow a two-copy upset of `LUMI_CTRL`, so `make netlist-upset` and `top2_err_scrub` upset one copy of it only.
