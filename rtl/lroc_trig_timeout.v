@@ -21,16 +21,25 @@ module lroc_trig_timeout (
   // The slots wait in a doubly linked list in the order they became Tagged.
   // A read request takes its slot out of the middle, so the list never holds
   // more than the 64 slots, and the head is the only slot that can be due.
+  //
+  // Crossings are counted one bit wider than TIMEOUT. A sweep reads one slot's
+  // Tagged crossing per crossing and marks the slot old once it has waited
+  // 2^LROC_TIMEOUT_W crossings, which it sees within 64 crossings, long before
+  // the wider count can wrap. An old slot is due under any nonzero TIMEOUT, so
+  // a hold of TIMEOUT = 0 of any length ends with the slot due.
   localparam TAGS = `LROC_TAGS;
   localparam TAG_W = `LROC_TAG_W;
-  localparam TIME_W = `LROC_TIMEOUT_W;
+  localparam CFG_W = `LROC_TIMEOUT_W;
+  localparam TIME_W = CFG_W + 1;
   localparam COUNT_W = TAG_W + 1;
   localparam [`LROC_PHASE_W-1:0] PH_TICK = 4'd0;
   localparam [`LROC_PHASE_W-1:0] PH_HEAD = 4'd1;
   localparam [`LROC_PHASE_W-1:0] PH_DUE = 4'd2;
+  localparam [`LROC_PHASE_W-1:0] PH_SWEEP = 4'd3;
   localparam [COUNT_W-1:0] COUNT_ONE = 1;
   localparam [TIME_W-1:0] TIME_ONE = 1;
   localparam [TAGS-1:0] SLOT_ONE = 1;
+  localparam [TAG_W-1:0] TAG_ONE = 1;
 
   reg  [ TIME_W-1:0] now_reg;
   reg  [ TIME_W-1:0] now_next;
@@ -46,6 +55,10 @@ module lroc_trig_timeout (
   reg  [ TIME_W-1:0] head_time_next;
   reg                due_reg;
   reg                due_next;
+  reg  [   TAGS-1:0] old_reg;
+  reg  [   TAGS-1:0] old_next;
+  reg  [  TAG_W-1:0] sweep_reg;
+  reg  [  TAG_W-1:0] sweep_next;
 
   reg                next_we;
   reg  [  TAG_W-1:0] next_waddr;
@@ -56,16 +69,22 @@ module lroc_trig_timeout (
   wire [  TAG_W-1:0] next_raddr;
   wire [  TAG_W-1:0] next_rdata;
   wire [  TAG_W-1:0] prev_rdata;
+  wire [  TAG_W-1:0] time_raddr;
   wire [ TIME_W-1:0] time_rdata;
 
   wire               enabled;
   wire               unlink_member;
   wire [ TIME_W-1:0] elapsed;
+  wire [ TIME_W-1:0] sweep_elapsed;
+  wire               sweep_old;
 
-  assign enabled       = (cfg_timeout != {TIME_W{1'b0}});
+  assign enabled       = (cfg_timeout != {CFG_W{1'b0}});
   assign unlink_member = unlink_valid & member_reg[unlink_tag];
   assign next_raddr    = unlink_valid ? unlink_tag : head_reg;
+  assign time_raddr    = (bx_phase == PH_SWEEP) ? sweep_reg : head_reg;
   assign elapsed       = now_reg - head_time_reg;
+  assign sweep_elapsed = now_reg - time_rdata;
+  assign sweep_old     = member_reg[sweep_reg] & sweep_elapsed[TIME_W-1];
 
   // ---------------------------------------------------------------------------
   // List update, one operation per cycle
@@ -78,6 +97,8 @@ module lroc_trig_timeout (
     member_next    = member_reg;
     head_time_next = head_time_reg;
     due_next       = due_reg;
+    old_next       = old_reg;
+    sweep_next     = sweep_reg;
     next_we        = 1'b0;
     next_waddr     = push_valid ? tail_reg : prev_rdata;
     next_wdata     = push_valid ? push_tag : next_rdata;
@@ -94,7 +115,15 @@ module lroc_trig_timeout (
     end
 
     if (bx_phase == PH_DUE) begin
-      due_next = enabled & (count_reg != {COUNT_W{1'b0}}) & (elapsed >= cfg_timeout);
+      due_next = enabled & (count_reg != {COUNT_W{1'b0}}) &
+          (old_reg[head_reg] | (elapsed >= {1'b0, cfg_timeout}));
+    end
+
+    if (bx_phase == PH_SWEEP) begin
+      sweep_next = sweep_reg + TAG_ONE;
+      if (sweep_old) begin
+        old_next[sweep_reg] = 1'b1;
+      end
     end
 
     // head timed out
@@ -132,7 +161,8 @@ module lroc_trig_timeout (
       end else begin
         next_we = 1'b1;
       end
-      prev_we = 1'b1;
+      prev_we            = 1'b1;
+      old_next[push_tag] = 1'b0;
     end
 
     if (flush) begin
@@ -151,6 +181,8 @@ module lroc_trig_timeout (
       member_reg    <= {TAGS{1'b0}};
       head_time_reg <= {TIME_W{1'b0}};
       due_reg       <= 1'b0;
+      old_reg       <= {TAGS{1'b0}};
+      sweep_reg     <= {TAG_W{1'b0}};
     end else begin
       now_reg       <= now_next;
       head_reg      <= head_next;
@@ -159,6 +191,8 @@ module lroc_trig_timeout (
       member_reg    <= member_next;
       head_time_reg <= head_time_next;
       due_reg       <= due_next;
+      old_reg       <= old_next;
+      sweep_reg     <= sweep_next;
     end
   end
 
@@ -200,7 +234,7 @@ module lroc_trig_timeout (
       .we   (push_valid),
       .waddr(push_tag),
       .wdata(now_reg),
-      .raddr(head_reg),
+      .raddr(time_raddr),
       .rdata(time_rdata)
   );
 
