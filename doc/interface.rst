@@ -95,8 +95,10 @@ phase by itself from ``clk_bx``, so no phase signal is needed at the ports.
 Each reset pin is asserted asynchronously and released synchronously. The chip stretches an
 internal reset to at least two crossings, so a pulse of any length on a pin resets the whole of its
 domain and is seen by the other domain. A pin released during crossing ``n`` (after the edge that
-starts it) ends the internal reset of its domain at the edge that starts crossing ``n + 2``. Crossing ``E`` below is the first crossing in which
-neither internal reset is asserted.
+starts it) ends the internal reset of its domain at the edge that starts crossing ``n + 2``.
+Crossing ``E`` below is the first crossing in which neither internal reset is asserted, and crossing
+``P`` is the first crossing in which the internal periphery reset is not asserted (``E`` after a
+periphery reset alone).
 
 The effect of each reset alone is listed in the following table.
 
@@ -130,7 +132,7 @@ header flags, and only its trailer's matrix-reset flag marks it (section 6.4).
 A write to ``LATENCY`` that takes effect in crossing ``D`` works the same way with ``D`` in place of
 ``E``: untagged entries are freed, and a trigger with ``t - L < D`` carries the gap flag.
 The command decoder needs four sync frames to lock after a periphery reset (section 4.2), so the first
-command can take effect in crossing ``E + 21`` at the earliest.
+command can take effect in crossing ``P + 21`` at the earliest.
 
 No port accepts a transfer while the logic behind it is in reset. Commands are not decoded, hits are
 not stored and lanes send zero words (periphery reset) or carry no hits of the matrix (matrix reset).
@@ -334,7 +336,7 @@ The rules below decide region overflow exactly. Crossings refer to hit crossings
 ----------------------------
 
 The bunch counter has 12 bits and counts crossings from 0 to ``ORBIT - 1``, then wraps to 0. After a
-periphery reset the bunch count of crossing ``E`` is 0. A BCR sets the count of its frame's first
+periphery reset the bunch count of crossing ``P`` is 0. A BCR sets the count of its frame's first
 crossing ``F`` to 0. If the count that the chip had for crossing ``F`` was not 0, the BCR is a bunch
 error. It is counted and sets the bunch-error flag of the next trigger accepted in crossing
 ``F + 5`` or later (section 5.4). The first BCR after a periphery reset or after a write to
@@ -804,12 +806,12 @@ cancelled.
 -------------
 
 An injection command taking effect in crossing ``D`` starts the injection pulse in crossing
-``P = D + 1 + INJ_DELAY.coarse``, at phase ``INJ_DELAY.fine`` of that crossing, for ``INJ_WIDTH``
+``J = D + 1 + INJ_DELAY.coarse``, at phase ``INJ_DELAY.fine`` of that crossing, for ``INJ_WIDTH``
 ``clk_per`` cycles. ``inj_o`` of every pixel with its injection enable set carries the pulse. With
-``INJ_CTRL[0]`` set, an automatic trigger for crossing ``P + L`` follows (section 5.11). The settings are
+``INJ_CTRL[0]`` set, an automatic trigger for crossing ``J + L`` follows (section 5.11). The settings are
 taken when the command takes effect, and an injection command during a running sequence is ignored.
 A sequence runs from crossing ``D`` until its pulse has ended and, with ``INJ_CTRL[0]`` set, its
-automatic trigger has been released in crossing ``P + L + 5``.
+automatic trigger has been released in crossing ``J + L + 5``.
 ``INJ_WIDTH = 0`` gives no pulse but still releases the automatic trigger, and a fine phase above 9 acts
 as 9. The registers that decide the automatic trigger are line registers (section 4.5), so every chip
 of a command line releases the same automatic triggers in the same crossings.
@@ -818,9 +820,8 @@ of a command line releases the same automatic triggers in the same crossings.
 ---------------------
 
 The periphery keeps a reference stamp that advances once per crossing and never jumps. It is 0 in
-the first crossing after the internal periphery reset ends (``E`` after a periphery reset alone),
-counts modulo 512 and is not changed by a matrix reset, a BCR or a ``LATENCY`` write. The region
-stamps are reloaded from it on every BCR and after either reset. Every ``DSY_INTERVAL`` crossings
+crossing ``P`` (section 3.2), counts modulo 512 and is not changed by a matrix reset, a BCR or a
+``LATENCY`` write. The region stamps are reloaded from it on every BCR and after either reset. Every ``DSY_INTERVAL`` crossings
 the periphery reads one region stamp, stepping through all regions, and compares it with the
 reference. A check takes three crossings from request to answer, and a check that falls due while
 the previous one is open is skipped, so ``DSY_INTERVAL`` values of 1 and 2 give a check every third
@@ -1122,7 +1123,7 @@ no readout in progress, lane 0 carries no luminosity block, so every lane stream
 
 A periphery reset ends counting and any readout at once, without a further block. ``LUMI_CTRL``,
 ``CNT_LUMI_EXT`` and ``LUMI_NIBBLE`` return to 0. Both banks are cleared by a sweep of 2,048 ``clk_per``
-cycles that starts in crossing ``E``. A receiver sees the luminosity blocks sent before the reset,
+cycles that starts in crossing ``P``. A receiver sees the luminosity blocks sent before the reset,
 possibly a header followed by fewer data blocks than it announces, and then the zero words of the
 reset. Counting can be enabled during the sweep, and the rule for the first nibble holds unchanged.
 
@@ -1150,7 +1151,7 @@ Readout complete: bit 1 clear                                        ``R = X0``,
 Counting disabled in crossing ``W``: bit 0 and ``LUMI_NIBBLE`` to 0  ``R = W + 1``
 Counting enabled in crossing ``W``: bit 2 set                        ``R = W + 1``
 Sweep of that enable ends: bit 2 clear                               ``R = W + 206``
-Sweep after a periphery reset ends: bit 2 clear                      ``R = E + 205``
+Sweep after a periphery reset ends: bit 2 clear                      ``R = P + 205``
 ==================================================================== ===========================
 
 A readout is complete when its last data block is handed over, which happens in the cycle in which
@@ -1365,9 +1366,8 @@ sets ``FORWARD``.
 ==================== =======================================================================
 State                Rule
 ==================== =======================================================================
-After reset          The first block begins with bit 31 of the ``merge_i`` word of the first
-                     crossing after the internal periphery reset ends (``E`` after a
-                     periphery reset alone).
+After reset          The first block begins with bit 31 of the ``merge_i`` word of crossing
+                     ``P`` (section 3.2).
 Not locked           A valid header adds one to the run of valid headers, and the block with
                      the 64th valid header in a row locks. An invalid header clears the run,
                      and the next block begins 67 bits after the invalid one's first bit.

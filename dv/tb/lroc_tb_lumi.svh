@@ -7,7 +7,7 @@
 // -----------------------------------------------------------------------------
 localparam int LROC_LUMI_DEPTH      = 8;      // counts of hit crossing h reach the unit in h + 8
 localparam int LROC_LUMI_FIRST      = 197;    // first nibble at an orbit start h >= W + 197
-localparam int LROC_LUMI_SWEEP      = 205;    // sweep bit clear from E + 205, and from W + 206
+localparam int LROC_LUMI_SWEEP      = 205;    // sweep bit clear from P + 205, and from W + 206
 localparam int LROC_LUMI_DONE       = 24;     // last block leaving in h + 24 or earlier: complete
 localparam int LROC_LUMI_NOT_DONE   = 27;     // in h + 27 or later: not complete, either between
 localparam int LROC_LUMI_LAG        = 4;      // a block leaving in X is decoded by the start of X + 4

@@ -268,7 +268,7 @@ endclass
 // further events wait. The reset is placed once the model knows the drain
 // start. A matrix reset is followed by a trigger released in crossing E, the
 // first after the reset, and a register read; after a periphery reset the
-// first frame after lock is a trigger, which takes effect in E + 21.
+// first frame after lock is a trigger, which takes effect in P + 21.
 class lroc_test_tree_reset extends lroc_tree_test;
   bit          periphery;
   int          watched_t = -1;

@@ -312,7 +312,7 @@ Every feature not yet complete, test not yet passing and check not yet met is li
 - The `consecutive` test measures up to 24 crossings to the first block behind a busy lane, where the 16-crossing target for an idle lane does not apply.
 - The top-level scoreboard accepts either hit format for events in flight around a `MODE` write.
 - Two entries of one region with one tag and window offset arise at the top level only from a stamp upset (`top2_tree_stamp`), and the tree unit's bench does not check the trailer's matrix-reset flag.
-- A register read takes effect only in every fourth crossing, in step with the frames, so no test reads the luminosity registers exactly at the sweep bit's clear after an enable, a disable, the readout bit's clear, a first extension or crossing `E + 205`.
+- A register read takes effect only in every fourth crossing, in step with the frames, so no test reads the luminosity registers exactly at the sweep bit's clear after an enable, a disable, the readout bit's clear, a first extension or crossing `P + 205`.
 - The service order among register, monitoring and luminosity blocks is checked at the top level only through the one-in-eight share, the register-read latency and the service block eight blocks before each readout's last block.
 - The luminosity unit's bench changes `k` or disables counting only away from orbit starts and compares `status` and `nibble` within two crossings.
 - The top-level model cannot decide the hits of a core column that is masked while it may be draining them, and fails such a run as undecided.
