@@ -189,6 +189,8 @@ package lroc_trig_model_pkg;
     int              n_drains;
     int              n_drops;
     int              n_timeouts;
+    int              timed_out      [$];
+    int              timed_out_at   [$];
     int              n_reqerr;
     int              n_clears;
     int              n_emitted;
@@ -307,6 +309,7 @@ package lroc_trig_model_pkg;
       bit [5:0] op_tag;
       int head;
       int elig;
+      int to_head;
       bit freed_now[TAGS];
       bit drop_created_now;
       bit op_used;
@@ -408,6 +411,13 @@ package lroc_trig_model_pkg;
         release_trigger(o, next_tag, evcnt, 1'b0, 1'b1);
       end
 
+      // head of the timeout order, the oldest armed slot left Tagged
+      to_head = -1;
+      for (int t = 0; t < TAGS; t++)
+      if (st[t] == TAGGED && !queued[t] && to_armed[t] &&
+          (to_head < 0 || tagged_at[t] < tagged_at[to_head]))
+        to_head = t;
+
       // read requests
       if (o.req) begin
         int t = o.req_tag;
@@ -438,22 +448,23 @@ package lroc_trig_model_pkg;
         for (int i = q.size() - 1; i >= 0; i--) if (freed_now[q[i]]) q.delete(i);
       end
 
-      // timeouts
+      // timeouts, one per crossing in Tagged order
+      // A request or a clear that takes the head in this crossing leaves no
+      // timeout for the slots behind it until the next crossing.
       drop_created_now = 1'b0;
-      if (o.timeout != 0) begin
-        for (int t = 0; t < TAGS; t++) begin
-          if (st[t] == TAGGED && !queued[t] && to_armed[t] && now - tagged_at[t] >= int'(o.timeout)) begin
-            drop_t d;
-            st[t] = DROPPING;
-            d.tag = t;
-            d.kind = DROP_TIMEOUT;
-            d.since = now;
-            drops.push_back(d);
-            drop_created_now = 1'b1;
-            exp_timeout++;
-            n_timeouts++;
-          end
-        end
+      if (o.timeout != 0 && to_head >= 0 && st[to_head] == TAGGED && !queued[to_head] &&
+          now - tagged_at[to_head] >= int'(o.timeout)) begin
+        drop_t d;
+        st[to_head] = DROPPING;
+        d.tag = to_head;
+        d.kind = DROP_TIMEOUT;
+        d.since = now;
+        drops.push_back(d);
+        drop_created_now = 1'b1;
+        exp_timeout++;
+        n_timeouts++;
+        timed_out.push_back(to_head);
+        timed_out_at.push_back(now);
       end
 
       // cap drop from the builder

@@ -736,6 +736,7 @@ module tb_trig;
       "tag_error":         test_tag_error();
       "inject_meet":       test_inject_meet();
       "timeout_write":     test_timeout_write();
+      "timeout_hold":      test_timeout_hold();
       "random":            test_random(cycles);
       default:             fail({"unknown test ", test_name});
     endcase

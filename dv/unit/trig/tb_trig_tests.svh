@@ -744,3 +744,82 @@
     hand(was_emitted(never, 0), "old event emitted on request");
     settle();
   endtask
+
+  // nonzero write after a hold, with an optional request in one timeout crossing
+  task automatic hold_release(int hold, bit [15:0] value, bit [5:0] order[$], int skip,
+                              string what);
+    int first;
+    int base;
+    int w;
+    int k;
+    base = model.tagged_at[order[0]];
+    at_crossing(base + hold);
+    w = now;
+    set_timeout = value;
+    first = model.timed_out.size();
+    xing();
+    if (skip >= 0) begin
+      at_crossing(w + skip);
+      do_req = 1'b1;
+      do_req_tag = order[skip];
+      xing();
+    end
+    run_to(w + order.size() + 4);
+    k = first;
+    foreach (order[i]) begin
+      if (i == skip) continue;
+      hand(k < model.timed_out.size() && model.timed_out[k] == order[i] &&
+           model.timed_out_at[k] == w + i, $sformatf(
+           "%s: tag %0d times out in crossing %0d after the write", what, order[i], i));
+      k++;
+    end
+    hand(model.timed_out.size() == k, $sformatf(
+         "%s: %0d timeouts, expected %0d", what, model.timed_out.size() - first, k - first));
+    hand(model.got_timeout == model.exp_timeout, $sformatf("%s: timeouts counted", what));
+  endtask
+
+  // Slots Tagged under a nonzero timeout and held by a write of 0 for more than
+  // 2^16 crossings, then for more than 2^17, time out one per crossing in Tagged
+  // order once a value below their wait is written.
+  task automatic test_timeout_hold();
+    bit [5:0] never;
+    bit [5:0] order[$];
+    start_up(1'b1, 2'd0, 16'd1000);
+    hits_fixed = 1;
+
+    // six slots from tag 62, so that Tagged order is not tag order
+    trig_frame(4'b1111, 62);
+    trig_frame(4'b1100);
+    order = '{6'd62, 6'd63, 6'd0, 6'd1, 6'd2, 6'd3};
+    tick(4);
+    frame_slot();
+    set_timeout = 16'd0;
+    xing();
+    foreach (order[i]) hand(model.to_armed[order[i]], $sformatf("tag %0d armed", order[i]));
+    never = model.next_tag;
+    trig_one();
+    tick(8);
+    hand(model.st[never] == TAGGED && !model.to_armed[never], "slot Tagged while the timeout is 0");
+
+    // held past the 16-bit wrap, the fifth slot requested in its timeout crossing
+    hold_release(65536 + 100, 16'd300, order, 4, "hold of 2^16 + 100");
+    hand(model.st[order[4]] == REQUESTED || model.st[order[4]] == READING ||
+         was_emitted(order[4], 0), "request wins over the timeout");
+
+    // held past the wrap of the 17-bit count
+    order = '{};
+    for (int i = 0; i < 4; i++) order.push_back(model.next_tag + 6'(i));
+    trig_frame(4'b1111);
+    tick(4);
+    frame_slot();
+    set_timeout = 16'd0;
+    xing();
+    foreach (order[i]) hand(model.to_armed[order[i]], $sformatf("tag %0d armed", order[i]));
+    hold_release(131072 + 40, 16'd200, order, -1, "hold of 2^17 + 40");
+
+    hand(model.st[never] == TAGGED, "slot Tagged while the timeout was 0 still Tagged");
+    request(never);
+    tick(20);
+    hand(was_emitted(never, 0), "held event emitted on request");
+    settle();
+  endtask
