@@ -343,6 +343,7 @@ module lroc_trig_chk #(
   // registers and arrays through upward references.
   localparam PTR_W = TAG_W + 1;
   localparam [PTR_W-1:0] PTR_MAX = TAGS;
+  localparam [`LROC_PHASE_W-1:0] PH_DUE = 4'd2;
   localparam [`LROC_PHASE_W-1:0] PH_LOOK = 4'd3;
   localparam [`LROC_PHASE_W-1:0] PH_SLOT = 4'd4;
   localparam [`LROC_PHASE_W-1:0] PH_REQ = 4'd5;
@@ -436,12 +437,34 @@ module lroc_trig_chk #(
   wire [TAG_W-1:0] t_tail;
   wire [  TAG_W:0] t_count;
   wire             t_due;
+  wire [ TAGS-1:0] t_old;
+  wire             t_enabled;
 
-  assign t_member = lroc_trig.u_timeout.member_reg;
-  assign t_head   = lroc_trig.u_timeout.head_reg;
-  assign t_tail   = lroc_trig.u_timeout.tail_reg;
-  assign t_count  = lroc_trig.u_timeout.count_reg;
-  assign t_due    = lroc_trig.u_timeout.due_reg;
+  assign t_member  = lroc_trig.u_timeout.member_reg;
+  assign t_head    = lroc_trig.u_timeout.head_reg;
+  assign t_tail    = lroc_trig.u_timeout.tail_reg;
+  assign t_count   = lroc_trig.u_timeout.count_reg;
+  assign t_due     = lroc_trig.u_timeout.due_reg;
+  assign t_old     = lroc_trig.u_timeout.old_reg;
+  assign t_enabled = lroc_trig.u_timeout.enabled;
+
+  // An old head is due under any nonzero timeout, whatever its wait modulo the
+  // crossing count, so the flag set in the due phase is checked in the next.
+  reg  old_due_reg;
+  wire old_due_ok;
+  wire old_timeout;
+
+  always @(posedge clk_per) begin
+    if (rst_per) begin
+      old_due_reg <= 1'b0;
+    end else begin
+      old_due_reg <= (bx_phase == PH_DUE) & t_enabled & (t_count != {TAG_W + 1{1'b0}}) &
+          t_old[t_head];
+    end
+  end
+
+  assign old_due_ok  = ~old_due_reg | t_due;
+  assign old_timeout = (bx_phase == PH_SLOT) & look_to_fire & t_old[t_head];
 
   // drop queue and drop stages
   wire [TAG_W-1:0] d_rd;
@@ -707,6 +730,7 @@ module lroc_trig_chk #(
       f_slot_inv_drop : assert (inv_drop_ok);
       f_slot_inv_queue : assert (inv_queue_ok);
       f_slot_inv_emit : assert (inv_emit_ok);
+      f_old_due : assert (old_due_ok);
     end
   end
 `else
@@ -804,6 +828,10 @@ module lroc_trig_chk #(
   a_slot_inv_emit :
   assert property (@(posedge clk_per) disable iff (check_off) inv_emit_ok)
   else $error("emitted flags or request order disagree with the queue");
+
+  a_old_due :
+  assert property (@(posedge clk_per) disable iff (check_off) old_due_ok)
+  else $error("timeout list head marked old and not due");
 `endif
 
   // ---------------------------------------------------------------------------
@@ -958,6 +986,9 @@ module lroc_trig_chk #(
 
   c_cap_drop :
   cover property (@(posedge clk_per) disable iff (check_off) s_cap_drop);
+
+  c_old_timeout :
+  cover property (@(posedge clk_per) disable iff (check_off) old_timeout);
 `endif
 
 endmodule
