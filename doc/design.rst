@@ -830,8 +830,9 @@ leave them reachable.
    counted (``f_grant_free``,
    ``f_grant_once``, ``f_drop_count``,
    ``f_loss_count``)
-4  Slot steps of interface 5.4          slot_step      ``lroc_trig``, 4 slots,   smtbmc yices,    Proved
-   (``f_slot_step``)                                   2 columns                 k-induction 12
+4  Slot steps of interface 5.4, and an  slot_step      ``lroc_trig``, 4 slots,   smtbmc yices,    Proved
+   old timeout head due                                2 columns                 k-induction 12
+   (``f_slot_step``, ``f_old_due``)
 5  Free left only by a trigger          leave_free     as 4                      as 4             Proved
    (``f_leave_free``)
 6  Events offered in request order      emit_order     as 4                      as 4             Proved

@@ -17,9 +17,9 @@ prep -top lroc_trig_ftop
 techmap t:$shiftx
 setundef -zero
 
-# this proof's assertions and the slot-proof invariants
-select -set keep c:*f_slot_step c:*f_slot_inv_* %u
-select -assert-count 8 @keep
+# this proof's assertions, the old-head rule and the slot-proof invariants
+select -set keep c:*f_slot_step c:*f_slot_inv_* %u c:*f_old_due %u
+select -assert-count 9 @keep
 chformal -assert -remove t:$check t:$assert %u @keep %d
 
 [files]
