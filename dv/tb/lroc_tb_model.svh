@@ -1178,40 +1178,46 @@ class lroc_model;
   function void timeouts(int n);
     int          limit;
     int          first;
-    lroc_trigger due[$];
+    lroc_trigger head;
     // a TIMEOUT write applies from the crossing after it takes effect
     limit = (n == timeout_written) ? timeout_before : regs[`LROC_REG_TIMEOUT];
     if (limit == 0) return;
+
+    // oldest due slot, one requested in this crossing while Tagged included
+    head = null;
     foreach (slots[tag]) begin
       lroc_trigger trig;
+      bit          met;
       trig = slots[tag];
-      if (trig == null || trig.queued || trig.dropped || trig.state != `LROC_SLOT_TAGGED) continue;
-      if (trig.no_timeout) continue;
-      if (n - trig.tagged_at >= limit) due.push_back(trig);
+      if (trig == null || trig.dropped || trig.no_timeout || !trig.is_complete) continue;
+      met = trig.queued && trig.queued_at == n && trig.tagged_at < n;
+      if (trig.state != `LROC_SLOT_TAGGED && !met) continue;
+      if (trig.queued && !met) continue;
+      if (n - trig.tagged_at < limit) continue;
+      if (head == null || trig.tagged_at < head.tagged_at ||
+          (trig.tagged_at == head.tagged_at && trig.id < head.id))
+        head = trig;
     end
-    if (due.size() == 0) return;
 
-    // One drop per crossing, written in the crossing of the timeout at the
-    // earliest and evaluated in the next; the slot is Free in the one after.
-    // Drops of one crossing go in a free order, so each gets the whole span.
-    first        = (drop_written + 1 > n) ? drop_written + 1 : n;
-    drop_written = first + due.size() - 1;
-    foreach (due[k]) begin
-      lroc_trigger trig;
-      trig         = due[k];
-      trig.dropped    = 1'b1;
-      trig.state      = `LROC_SLOT_DROPPING;
-      trig.dropped_at = n;
-      trig.free_lo = first + 2;
-      trig.free_hi = drop_written + 2;
-      cnt[`LROC_REG_CNT_TIMEOUT].add(n);
-      foreach (trig.hits[j]) begin
-        trig.hits[j].dropped = 1'b1;
-        trig.hits[j].free_lo = first;
-        trig.hits[j].free_hi = drop_written;
-      end
-      slots[trig.tag] = null;
+    // A request that meets the head takes the crossing, so nothing times out.
+    if (head == null || head.queued) return;
+
+    // The drop is written in the crossing of the timeout at the earliest and
+    // evaluated in the next; the slot is Free in the one after.
+    first           = (drop_written + 1 > n) ? drop_written + 1 : n;
+    drop_written    = first;
+    head.dropped    = 1'b1;
+    head.state      = `LROC_SLOT_DROPPING;
+    head.dropped_at = n;
+    head.free_lo    = first + 2;
+    head.free_hi    = first + 2;
+    cnt[`LROC_REG_CNT_TIMEOUT].add(n);
+    foreach (head.hits[j]) begin
+      head.hits[j].dropped = 1'b1;
+      head.hits[j].free_lo = first;
+      head.hits[j].free_hi = first;
     end
+    slots[head.tag] = null;
   endfunction
 
   // A drain that reaches the regions in n + 1 or later was written in n at the

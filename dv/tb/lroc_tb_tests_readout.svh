@@ -630,9 +630,9 @@ endclass
 // TIMEOUT written while Tagged slots are past the new limit
 // -----------------------------------------------------------------------------
 // Slots 0 and 1 are stale while tags 2 to 63 are read, so busy stays high from
-// the release of tag 62. A TIMEOUT write taking effect in D times both out in
-// D. Their drops go in D and D + 1, so both slots are Free in D + 3 and busy
-// falls in D + 4.
+// the release of tag 62. A TIMEOUT write taking effect in D times them out in
+// D + 1 and D + 2, one per crossing, so the slots are Free in D + 3 and D + 4
+// and busy falls in D + 5.
 class lroc_test_timeout_write extends lroc_readout_test;
   function new();
     super.new("timeout_write");
@@ -664,6 +664,77 @@ class lroc_test_timeout_write extends lroc_readout_test;
       void'(request(trig(t), t + 4));
       t += 8;
     end
+  endfunction
+endclass
+
+// -----------------------------------------------------------------------------
+// Timeouts held by TIMEOUT = 0 for longer than 2^16 crossings
+// -----------------------------------------------------------------------------
+// Tags 0 to 3 are Tagged under TIMEOUT = 3000, then a write of 0 holds them
+// past 2^16 crossings. A write of HOLD_END, larger than the wait modulo 2^16,
+// takes effect in D, so the four are due in D + 1 and time out in D + 1 to
+// D + 4 in Tagged order. The request for tag 3 in D + 4 meets its timeout and
+// wins. The request for tag 0 in D + 12 finds the slot Free and is refused.
+class lroc_test_timeout_hold extends lroc_readout_test;
+  localparam int HOLD_END = 5231;
+  localparam int WRAP     = 65536;
+  int hold_end_at = -1;
+
+  function new();
+    super.new("timeout_hold");
+    budget = 80000;
+  endfunction
+
+  virtual function void build();
+    int h;
+    int d;
+    int t;
+    int tags[4];
+    int tagged_first;
+    int wait_first;
+    latency = 12;
+    h = env.setup(latency);
+    d = env.write(`LROC_REG_MODE, 1, h);
+    d = env.write(`LROC_REG_TIMEOUT, 3000, d);
+    t = frame_start(env.max2(d + 4, h + latency));
+
+    // four unrequested events, tag 0 with three region hits
+    tagged_first = t + 7;
+    env.hit(1, 10, t - latency, 2);
+    env.hit(9, 40, t - latency, 2);
+    env.hit(14, 100, t - latency, 2);
+    tags[0] = trig(t);
+    for (int k = 1; k < 4; k++) begin
+      t = frame_start(t + 16);
+      env.hit(3 + 2 * k, 60 + 20 * k, t - latency, 2);
+      tags[k] = trig(t);
+    end
+
+    // hold, then a write that makes every slot due at once
+    d = env.write(`LROC_REG_TIMEOUT, 0, t + 20);
+    hold_end_at = env.write(`LROC_REG_TIMEOUT, HOLD_END, tagged_first + WRAP + 300);
+    wait_first  = hold_end_at + 1 - tagged_first;
+    if (wait_first <= WRAP || wait_first % WRAP >= HOLD_END || wait_first <= HOLD_END)
+      lroc_report::error($sformatf("test: wait of tag 0 is %0d crossings at the TIMEOUT write",
+                                   wait_first));
+
+    request_at(tags[3], hold_end_at + 4);
+    request_at(tags[0], hold_end_at + 12);
+    void'(env.read(`LROC_REG_CNT_TIMEOUT, hold_end_at + 14));
+    void'(env.read(`LROC_REG_CNT_REQERR, hold_end_at + 30));
+    budget = hold_end_at + 2000;
+  endfunction
+
+  // The model's counts are checked against the rule as well.
+  virtual function void on_crossing(int n);
+    int timeouts;
+    int refused;
+    if (hold_end_at < 0 || n != hold_end_at + 20) return;
+    timeouts = env.model.cnt[`LROC_REG_CNT_TIMEOUT].total();
+    refused  = env.model.cnt[`LROC_REG_CNT_REQERR].total();
+    if (timeouts != 3 || refused != 1)
+      lroc_report::error($sformatf("test: model counts %0d timeouts and %0d refused requests",
+                                   timeouts, refused));
   endfunction
 endclass
 
@@ -992,6 +1063,7 @@ class lroc_tests_readout;
       "busy_auto":       begin lroc_test_busy_auto t = new; return t; end
       "timeout":         begin lroc_test_timeout t = new; return t; end
       "timeout_write":   begin lroc_test_timeout_write t = new; return t; end
+      "timeout_hold":    begin lroc_test_timeout_hold t = new; return t; end
       "slot_reuse":      begin lroc_test_slot_reuse t = new; return t; end
       "expiry_trigger":  begin lroc_test_expiry_trigger t = new; return t; end
       "tot_expiry":      begin lroc_test_tot_expiry t = new; return t; end
