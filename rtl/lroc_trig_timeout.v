@@ -26,7 +26,9 @@ module lroc_trig_timeout (
   // Tagged crossing per crossing and marks the slot old once it has waited
   // 2^LROC_TIMEOUT_W crossings, which it sees within 64 crossings, long before
   // the wider count can wrap. An old slot is due under any nonzero TIMEOUT, so
-  // a hold of TIMEOUT = 0 of any length ends with the slot due.
+  // a hold of TIMEOUT = 0 of any length ends with the slot due. The sweep reads
+  // in phase 3 and marks in phase 4, both timed by flags one cycle behind the
+  // phase, so the phase decode stays off the RAM address and the marks.
   localparam TAGS = `LROC_TAGS;
   localparam TAG_W = `LROC_TAG_W;
   localparam CFG_W = `LROC_TIMEOUT_W;
@@ -35,7 +37,6 @@ module lroc_trig_timeout (
   localparam [`LROC_PHASE_W-1:0] PH_TICK = 4'd0;
   localparam [`LROC_PHASE_W-1:0] PH_HEAD = 4'd1;
   localparam [`LROC_PHASE_W-1:0] PH_DUE = 4'd2;
-  localparam [`LROC_PHASE_W-1:0] PH_SWEEP = 4'd3;
   localparam [COUNT_W-1:0] COUNT_ONE = 1;
   localparam [TIME_W-1:0] TIME_ONE = 1;
   localparam [TAGS-1:0] SLOT_ONE = 1;
@@ -59,6 +60,10 @@ module lroc_trig_timeout (
   reg  [   TAGS-1:0] old_next;
   reg  [  TAG_W-1:0] sweep_reg;
   reg  [  TAG_W-1:0] sweep_next;
+  reg  [ TIME_W-1:0] sweep_time_reg;
+  reg  [ TIME_W-1:0] sweep_time_next;
+  reg                sweep_read_reg;
+  reg                sweep_mark_reg;
 
   reg                next_we;
   reg  [  TAG_W-1:0] next_waddr;
@@ -81,30 +86,31 @@ module lroc_trig_timeout (
   assign enabled       = (cfg_timeout != {CFG_W{1'b0}});
   assign unlink_member = unlink_valid & member_reg[unlink_tag];
   assign next_raddr    = unlink_valid ? unlink_tag : head_reg;
-  assign time_raddr    = (bx_phase == PH_SWEEP) ? sweep_reg : head_reg;
+  assign time_raddr    = sweep_read_reg ? sweep_reg : head_reg;
   assign elapsed       = now_reg - head_time_reg;
-  assign sweep_elapsed = now_reg - time_rdata;
+  assign sweep_elapsed = now_reg - sweep_time_reg;
   assign sweep_old     = member_reg[sweep_reg] & sweep_elapsed[TIME_W-1];
 
   // ---------------------------------------------------------------------------
   // List update, one operation per cycle
   // ---------------------------------------------------------------------------
   always @* begin
-    now_next       = now_reg;
-    head_next      = head_reg;
-    tail_next      = tail_reg;
-    count_next     = count_reg;
-    member_next    = member_reg;
-    head_time_next = head_time_reg;
-    due_next       = due_reg;
-    old_next       = old_reg;
-    sweep_next     = sweep_reg;
-    next_we        = 1'b0;
-    next_waddr     = push_valid ? tail_reg : prev_rdata;
-    next_wdata     = push_valid ? push_tag : next_rdata;
-    prev_we        = 1'b0;
-    prev_waddr     = push_valid ? push_tag : next_rdata;
-    prev_wdata     = push_valid ? tail_reg : prev_rdata;
+    now_next        = now_reg;
+    head_next       = head_reg;
+    tail_next       = tail_reg;
+    count_next      = count_reg;
+    member_next     = member_reg;
+    head_time_next  = head_time_reg;
+    due_next        = due_reg;
+    old_next        = old_reg;
+    sweep_next      = sweep_reg;
+    sweep_time_next = sweep_time_reg;
+    next_we         = 1'b0;
+    next_waddr      = push_valid ? tail_reg : prev_rdata;
+    next_wdata      = push_valid ? push_tag : next_rdata;
+    prev_we         = 1'b0;
+    prev_waddr      = push_valid ? push_tag : next_rdata;
+    prev_wdata      = push_valid ? tail_reg : prev_rdata;
 
     if (bx_phase == PH_TICK) begin
       now_next = now_reg + TIME_ONE;
@@ -119,7 +125,11 @@ module lroc_trig_timeout (
           (old_reg[head_reg] | (elapsed >= {1'b0, cfg_timeout}));
     end
 
-    if (bx_phase == PH_SWEEP) begin
+    if (sweep_read_reg) begin
+      sweep_time_next = time_rdata;
+    end
+
+    if (sweep_mark_reg) begin
       sweep_next = sweep_reg + TAG_ONE;
       if (sweep_old) begin
         old_next[sweep_reg] = 1'b1;
@@ -174,25 +184,31 @@ module lroc_trig_timeout (
 
   always @(posedge clk_per) begin
     if (rst_per) begin
-      now_reg       <= {TIME_W{1'b0}};
-      head_reg      <= {TAG_W{1'b0}};
-      tail_reg      <= {TAG_W{1'b0}};
-      count_reg     <= {COUNT_W{1'b0}};
-      member_reg    <= {TAGS{1'b0}};
-      head_time_reg <= {TIME_W{1'b0}};
-      due_reg       <= 1'b0;
-      old_reg       <= {TAGS{1'b0}};
-      sweep_reg     <= {TAG_W{1'b0}};
+      now_reg        <= {TIME_W{1'b0}};
+      head_reg       <= {TAG_W{1'b0}};
+      tail_reg       <= {TAG_W{1'b0}};
+      count_reg      <= {COUNT_W{1'b0}};
+      member_reg     <= {TAGS{1'b0}};
+      head_time_reg  <= {TIME_W{1'b0}};
+      due_reg        <= 1'b0;
+      old_reg        <= {TAGS{1'b0}};
+      sweep_reg      <= {TAG_W{1'b0}};
+      sweep_time_reg <= {TIME_W{1'b0}};
+      sweep_read_reg <= 1'b0;
+      sweep_mark_reg <= 1'b0;
     end else begin
-      now_reg       <= now_next;
-      head_reg      <= head_next;
-      tail_reg      <= tail_next;
-      count_reg     <= count_next;
-      member_reg    <= member_next;
-      head_time_reg <= head_time_next;
-      due_reg       <= due_next;
-      old_reg       <= old_next;
-      sweep_reg     <= sweep_next;
+      now_reg        <= now_next;
+      head_reg       <= head_next;
+      tail_reg       <= tail_next;
+      count_reg      <= count_next;
+      member_reg     <= member_next;
+      head_time_reg  <= head_time_next;
+      due_reg        <= due_next;
+      old_reg        <= old_next;
+      sweep_reg      <= sweep_next;
+      sweep_time_reg <= sweep_time_next;
+      sweep_read_reg <= (bx_phase == PH_DUE);
+      sweep_mark_reg <= sweep_read_reg;
     end
   end
 
