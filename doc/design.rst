@@ -189,10 +189,11 @@ the descriptor, writes it into the header's format flag and keeps it for the eve
 
 The table's timeout list (``lroc_trig_timeout``) links the Tagged slots that are not queued in the
 order they became Tagged, so only its head can be due. It counts crossings in 17 bits, one more than
-``TIMEOUT``, and keeps each slot's Tagged crossing in a 64-word RAM. In phase 3 of every crossing the
-RAM's read port is free, and a sweep reads one slot's Tagged crossing and marks the slot old once it
-has waited 65,536 crossings. Each slot is swept every 64 crossings, so the mark is set long before the
-17-bit difference can wrap. The head is due when it is marked old or its wait reaches a nonzero
+``TIMEOUT``, and keeps each slot's Tagged crossing in a 64-word RAM. The RAM's read port is free in
+phase 3, so a sweep reads one slot's Tagged crossing into a register there and, in phase 4, marks the
+slot old once it has waited 65,536 crossings. Both steps are timed by flags registered from phase 2,
+which keeps the phase decode off the RAM address. Each slot is swept every 64 crossings, so the mark
+is set long before the 17-bit difference can wrap. The head is due when it is marked old or its wait reaches a nonzero
 ``TIMEOUT``, which keeps interface section 5.7 for a hold of ``TIMEOUT = 0`` of any length.
 
 3.5 Configuration and monitoring
