@@ -129,12 +129,12 @@ the tree format (`target_tree_first_block_auto3`).
 
 `make synth` synthesizes the region, the core column and the chip at the slow corner of ASAP7 (RVT,
 SS) with `clk_per` at 400 MHz and `clk_bx` at 40 MHz. The two luminosity banks are the platform's RAM
-macro `fakeram7_2048x39`. The figures below come from commit `cd84be5`, whose RTL is that of this
+macro `fakeram7_2048x39`. The figures below come from commit `44ac24c`, whose RTL is that of this
 README's commit.
 
 | Clock | Worst setup slack | Run | Path |
 |---|---|---|---|
-| `clk_per` (2,500 ps) | +103.5 ps | chip | trigger table's event count base to a released event count, 41 levels |
+| `clk_per` (2,500 ps) | +76.0 ps | chip | trigger table's event count base to a released event count, 42 levels |
 | `clk_bx` (25,000 ps) | +206.1 ps | core column | control word port to the column base's hit counter |
 | `clk_per`, out of a RAM macro | +2,139.8 ps | chip | bank read data to the readout FIFO |
 | `clk_per`, into a RAM macro | +1,744.7 ps | chip | sweep state to the address pins |
@@ -149,16 +149,16 @@ flops for the 184 bits of the 22 voted registers.
 | `lroc_ccol` without regions | 32 | 2,126.1 | 68,036 |
 | `lroc_eoc` | 32 | 3,298.0 | 105,537 |
 | `lroc_lumi` with its two RAM macros | 1 | 6,992.2 | 6,992 |
-| `lroc_trig` | 1 | 4,003.2 | 4,003 |
-| `lroc_merge` and the other top-level cells | 1 | 1,690.5 | 1,691 |
+| `lroc_trig` | 1 | 4,105.7 | 4,106 |
+| `lroc_merge` and the other top-level cells | 1 | 1,690.4 | 1,690 |
 | `lroc_evb` with `lroc_evb_tree` | 1 | 1,517.5 | 1,518 |
 | `lroc_lane` | 4 | 339.0 | 1,356 |
 | `lroc_mon` | 1 | 874.7 | 875 |
-| `lroc_cfg` | 1 | 422.1 | 422 |
+| `lroc_cfg` | 1 | 421.9 | 422 |
 | `lroc_lumi_sum` | 1 | 296.3 | 296 |
 | `lroc_cmd` | 1 | 99.4 | 99 |
 | `lroc_stripe`, `lroc_phase`, `lroc_rst` | 1 each | | 30 |
-| Whole chip | | | 2,401,318 |
+| Whole chip | | | 2,401,421 |
 
 ### Protocol models and proofs
 
@@ -170,7 +170,7 @@ document, section 5.
 | `slot_messages` model | no error, 4,682,468 states in 128 s | `make model` |
 | `drain_pipeline` model | no error, 1,436,740 states in 245 s | `make model` |
 | Region buffer, full size: entry never Free and Tagged, tag only inside its window, each hit drained once, dropped or counted | proved (k-induction) | `make formal` |
-| Trigger table, 4 slots and 2 columns: slot steps, Free left only by a trigger, events offered in request order | proved (k-induction with seven invariants) | `make formal` |
+| Trigger table, 4 slots and 2 columns: slot steps, Free left only by a trigger, events offered in request order, and a timeout head marked old is due | proved (k-induction with seven invariants) | `make formal` |
 | Trigger table, 4 slots: busy follows its two conditions | proved (PDR) | `make formal` |
 | Trigger table, 2 slots and 1 column: a Requested slot is read within 8 crossings and a Reading slot freed within 6 | proved (PDR with five invariants) | `make formal` |
 | End-of-column FIFO, 4 hit words and 2 markers: words leave in order and once, markers behind their hits | proved (k-induction) | `make formal` |
@@ -191,18 +191,17 @@ not changed since their layouts, and the periphery's RTL is that of this README'
 |---|---|---|---|---|---|---|---|---|---|
 | Region | `8c65077` | 1,363 | 23.0 x 23.0 | 1,604 of 1,604 | 0 | +1,411.8 | +1,458.1 | +58.1 | +27.2 |
 | Core column | `fbfef30` | 15,928 and 384 regions | 470.0 x 702.0 | 169,078 of 169,078 | 0 | +88.0 | +299.6 | +17.6 | +26.1 |
-| Periphery | `cd84be5` | 106,553 synthesized, 2 RAM macros among them | 239.6 x 239.6 | 112,955 of 112,955 | 0 | +35.8 | +247.3 | +56.8 | +23.0 |
+| Periphery | `44ac24c` | 107,630 synthesized, 2 RAM macros among them | 240.2 x 240.2 | 114,099 of 114,099 | 0 | +31.8 | +246.7 | +58.6 | +26.3 |
 
 `make pnr-equiv` proved the routed region (1,517 cells, 3 s) and core column of `fbfef30` (140,610
-cells, 397 s) equal to their RTL on commit `e6a1d82`, and the routed periphery of `cd84be5` (112,464
+cells, 397 s) equal to their RTL on commit `e6a1d82`, and the routed periphery of `44ac24c` (113,611
 cells, 35 s) on that commit.
 
 ### Netlist checks
 
 `make netlist-checks` synthesizes the two-column build as `make synth` does the chip and runs the
-checks below. All ten passed on the RTL of commit `cdeac9b` with the testbench and checks of commit
-`e2035e7` (1,191,162 cells, +89.7 ps of `clk_per` slack in the chip run, 9.1 minutes in all), and the
-unit proofs passed on the same RTL in 112 s.
+checks below. All ten passed on commit `44ac24c` (1,191,828 cells, +89.4 ps of `clk_per` slack in the
+chip run, 10.7 minutes in all), and the unit proofs passed on the same RTL in 112 s.
 
 | Check | Result | Target |
 |---|---|---|
@@ -225,35 +224,34 @@ below.
 
 | Quantity | Figure | Target |
 |---|---|---|
-| Lines of `rtl/` | 2,312 of 2,312 (100.0%), none excluded | `make coverage` |
-| Branches of `rtl/` | 998 of 999 (99.9%), none excluded, the one missed being the saturation of the luminosity orbit count at 2^20 - 1 | `make coverage` |
-| Cover points of the checkers | 134 of 134 hit, 294 instrumented runs, the failing known issue `two_merge_slip` left out | `make coverage` |
-| Planted faults | 89 rows: 78 killed, 8 proved equivalent by eqy, and 3 that left the table (m45 and m52, whose lines are gone, and m55, which does not build), none waived | `make mutants` |
+| Lines of `rtl/` | 2,333 of 2,333 (100.0%), none excluded | `make coverage` |
+| Branches of `rtl/` | 1,006 of 1,007 (99.9%), none excluded, the one missed being the saturation of the luminosity orbit count at 2^20 - 1 | `make coverage` |
+| Cover points of the checkers | 135 of 135 hit, 296 instrumented runs, the failing known issue `two_merge_slip` left out | `make coverage` |
+| Planted faults | 91 rows: 80 killed, 8 proved equivalent by eqy, and 3 that left the table (m45 and m52, whose lines are gone, and m55, which does not build), none waived | `make mutants` |
 
 ### Continuous integration
 
 The stage times below come from one `bash .ci/run` from a clean clone with an empty HOME, alone on
-the 8-core machine, on commit `5bfad7c`, whose RTL and tests are those of this README's commit.
+the 8-core machine, on commit `44ac24c`, whose RTL and tests are those of this README's commit.
 
 | Stage | Wall time | Target |
 |---|---|---|
-| Lint | 32 s | `make lint` |
+| Lint | 31 s | `make lint` |
 | Elaboration check | 7 s | `make elab` |
-| Proofs, 16 of 16 passed | 71 s | `make formal` |
-| Tests, 392 passed and 0 failed, one known issue failing | 615 s | `make test` |
+| Proofs, 16 of 16 passed | 59 s | `make formal` |
+| Tests, 395 passed and 0 failed, one known issue failing | 627 s | `make test` |
 | Coverage | 2 s | `make coverage` |
-| Planted faults, 89 rows | 316 s | `make mutants` |
-| Whole run | 1,042 s (17.4 minutes), 5,654 s of CPU time | `bash .ci/run` |
+| Planted faults, 91 rows, m71's proof 476 s of them | 514 s | `make mutants` |
+| Whole run | 1,240 s (20.7 minutes), 6,031 s of CPU time | `bash .ci/run` |
 
-The same RTL and tests took 4,498 s of CPU time and 836 s of wall time on commit `24c3103` in an
-earlier run on a machine of the same kind. No side-by-side run was made for commit `5bfad7c`, so the
-scaled figures below are those of commit `6dbd56a`.
+No side-by-side run was made for commit `44ac24c`, so the scaled figures below are those of commit
+`6dbd56a`.
 
 The CPU time is measured in a run made side by side with a run of release 1.2 (commit `68e81ba`),
 both from clean clones and held to four cores each, and is scaled by the ratio of release 1.2's CPU
 time on the slow machine to its CPU time in the pair (design document, section 9.4). The pair was run
 on commit `6dbd56a`, whose table had no proof yet for m71, the longest single job of the planted
-faults (276 s in the run above).
+faults (476 s in the run above).
 
 | Quantity | Figure |
 |---|---|
@@ -263,6 +261,7 @@ faults (276 s in the run above).
 | Slow machine against the machine of the pair | 2.04 times as slow |
 | Commit `6dbd56a`'s run, scaled to the slow machine | about 11,550 s of CPU time, over the budget of 10,800 s |
 | The same with m71's proof, with both cores of the slow machine busy throughout | about 100 minutes, within CI's 120-minute limit |
+| Commit `44ac24c`'s 6,031 s, scaled by the same ratio, with both cores busy throughout | about 12,300 s of CPU time and 103 minutes, within CI's 120-minute limit, if this machine runs as fast as the machine of the pair |
 
 ## Releases
 
@@ -290,12 +289,12 @@ CPU budget missed (known issues).
 Every feature not yet complete, test not yet passing and check not yet met is listed below.
 
 - The precision per-hit timestamp option of the later work is not built. It has no specification, RTL, model or tests.
-- The trigger table measures a slot's Tagged time in 16 bits, so a slot that waits more than 65,535 crossings under `TIMEOUT = 0` times out late, by a multiple of 65,536 crossings, once a nonzero value is written, where interface section 5.7 has it time out as usual.
+- The specification gives no outcome for a write of `LATENCY` above 500 or of `ORBIT` below 16, and the design takes such values as written. A `LATENCY` of 508 to 511 then makes the 9-bit effective latency wrap to 0 to 3 crossings, and an `ORBIT` of 0 gives luminosity headers whose bin count wraps to 0. These readings of the RTL were not probed.
 - The top-level model takes `HIT_CAP` when a trigger is released rather than when the builder starts the event (interface section 5.10), and it mispredicts a pixel read at an address outside the matrix, which returns 0 (section 8.4). No test writes `HIT_CAP` between a release and the start of that event, or makes such an access.
 - The top-level model accepts a counter read within eight crossings of the count it predicts, so no test checks the lags of interface section 9.3.
 - The RAM macro has one Liberty file (0.7 V, 25 C), used at WC and BC alike, and no GDS, so the macros are empty in the periphery's GDS.
-- `bash .ci/run` misses its CPU budget: commit `6dbd56a` scales to about 11,550 s of CPU time on the slow machine against 10,800 s, and m71's proof adds about 240 s more here (276 s and 463 s in two runs of commit `5bfad7c`), after two passes of savings (design document, section 9.4). The largest costs are the builds (1,421 s in the pair), the full-matrix runs (1,223 s) and the two-column runs (1,307 s).
-- The periphery layout meets BC hold by 23.0 ps, near the router's repair margin, and WC setup by 35.8 ps.
+- `bash .ci/run` misses its CPU budget: commit `6dbd56a` scales to about 11,550 s of CPU time on the slow machine against 10,800 s, after two passes of savings (design document, section 9.4). Later runs here cost more. m71's proof took 276 s to 476 s in four runs, and commit `44ac24c`, which adds three tests of a `TIMEOUT` hold past 2^16 crossings, took 6,031 s of CPU time against 5,654 s for commit `5bfad7c`. The largest costs are the builds (1,421 s in the pair), the full-matrix runs (1,223 s) and the two-column runs (1,307 s).
+- The periphery layout meets BC hold by 26.3 ps, near the router's repair margin, and WC setup by 31.8 ps.
 - The rows m45, m52 and m55 left the planted-fault table (m45 and m52 because their lines are gone, m45's padding bits now holding the luminosity header's chip ID, and m55 because it does not build), so their faults are neither killed nor proved equivalent.
 - The top-level model does not follow a two-copy upset of `LUMI_CTRL`, so `make netlist-upset` and `top2_err_scrub` upset one copy of it only.
 - The top-level model accepts a desync count of 0 or 1 for an upset stamp that a BCR reloads with the checks on, skips the stamp reload after a matrix reset for upset regions, and counts one desync per upset.
